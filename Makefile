@@ -6,8 +6,11 @@ VARIANTS := cell_switch drive_bridge
 
 include tools/tools.mk
 
-.PHONY: all lint test elab model clean
+.PHONY: all ci lint test elab mutants model clean
 all: lint test elab
+
+# The CI entry point
+ci: lint test elab mutants
 
 # TESTS
 # Every dv/<area>/tb_<name>.f is one self-checking test with top tb_<name>.
@@ -37,6 +40,49 @@ $(BUILD)/test/%.log: FORCE
 test-%: FORCE
 	@$(MAKE) --no-print-directory $(foreach s,$(call seeds_of,$*),$(BUILD)/test/$*.$(s).log)
 	@dv/scripts/summarize_tests $(BUILD)/test $(foreach s,$(call seeds_of,$*),$(BUILD)/test/$*.$(s).log)
+
+# build-<name>: compile one test without running it
+build-%: FORCE
+	@mkdir -p $(BUILD)/test
+	@$(call sim_lint,$(call list_of,$*),$*) > $(BUILD)/test/$*.build.log 2>&1 \
+	  || { cat $(BUILD)/test/$*.build.log; exit 1; }
+
+# MUTANTS
+# Deliberate one-line test bugs from dv/mutants/mutants.tsv, each applied to a
+# copy of the project and run against its test. MUTANT_AREAS lists the units
+# whose mutants are in the CI run.
+MUTANT_AREAS ?=
+mutants: FORCE
+	dv/mutants/run --jobs 4 $(MUTANT_AREAS)
+
+# LINT
+# Verilator -Wall and slang on each shipped build. Waivers live in
+# rtl/lint_waivers.vlt, each with its reason.
+VERILATOR ?= verilator
+SLANG ?= slang
+LINT_RUNS := $(foreach v,$(VARIANTS),$(BUILD)/lint/$(v).verilator.log $(BUILD)/lint/$(v).slang.log)
+
+lint: $(LINT_RUNS)
+	@echo "lint: $(VARIANTS) clean"
+
+$(BUILD)/lint/%.verilator.log: FORCE
+	@mkdir -p $(dir $@)
+	$(VERILATOR) --lint-only -Wall --top-module mtn_$* rtl/lint_waivers.vlt -F rtl/$*.f > $@ 2>&1 \
+	  || { cat $@; exit 1; }
+
+$(BUILD)/lint/%.slang.log: FORCE
+	@mkdir -p $(dir $@)
+	$(SLANG) --top mtn_$* -F rtl/$*.f > $@ 2>&1 || { cat $@; exit 1; }
+
+# ELABORATION
+# Synthesis reads each variant and refuses latches, combinational loops and
+# undriven or multiply driven nets.
+elab: $(foreach v,$(VARIANTS),$(BUILD)/elab/$(v).log)
+	@echo "elab: $(VARIANTS) clean"
+
+$(BUILD)/elab/%.log: FORCE
+	@mkdir -p $(dir $@)
+	$(call syn_lint,rtl/$*.f,mtn_$*,$@) || { cat $@; exit 1; }
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,174 @@
+Design review
+#############
+
+The plan of the switch was reviewed before design work began, by reviewers
+who had taken no part in it and had only the requirements and the plan. They
+worked concrete cases through it, recomputed its budgets, and reported only
+faults that they could show with a failing case. A second review of the plan
+added five cases later. Every finding below changed the plan or the
+specification, and each names the test or run that covers it. A test named
+as planned has not yet run on the design, and the known-issues list in the
+README says so.
+
+First review
+============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 28 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - A generated stream split east and west comes back around the ring,
+       is numbered and split again, and circulates for ever. The talker's
+       FDB entry also moves to the ring port.
+     - high
+     - Sequence generation and splitting apply only to frames from the
+       stream's talker ports. A generated stream's frame arriving on any
+       other port is an FRER discard and is not learned.
+     - Planned with frame replication (ring loop-back case).
+   * - DR-2
+     - The host sends a Sync with a port mask and a timestamp request, but
+       the tx record has no tag and the trap sends the Sync back to the host.
+     - high
+     - The request tag travels with the copy to its tx record, and tagged
+       records feed the host timestamp FIFO. Port-mask frames bypass lookup
+       and trap.
+     - ``tb_top_host_timestamp``
+   * - DR-3
+     - An express frame is admitted just before its gate closes behind a
+       123-byte preemptable frame that is too short to fragment, and ends
+       after the close.
+     - medium
+     - The express projection adds the preemptable tail that cannot be
+       fragmented, or all selected preemptable bytes when preemption is off.
+     - Planned with gates and the MAC merge (scheduler testbench).
+   * - DR-4
+     - A configuration change at Tc closes class 0, but a long class 0 frame
+       admitted just before Tc holds the wire far past it.
+     - medium
+     - While a change is pending, a class closed by the new list's first
+       entry closes at Tc at the latest.
+     - Planned with gates (scheduler testbench, 1,000-cycle run).
+   * - DR-5
+     - A core reset leaves the line side of a crossing FIFO with its old
+       pointer, so the core re-reads committed words and joins headless
+       words to the next frame.
+     - high
+     - A reset on either side flushes both sides of the FIFO through a
+       handshake. MACs drop and count frames until the core is ready and
+       resume at a frame boundary.
+     - ``tb_async_fifo`` and ``tb_top_reset``
+   * - DR-6
+     - A tx reset loses a copy on the wire and one in the FIFO with no record
+       and no drop, and the lane's credits never return.
+     - medium
+     - Each tx lane keeps its read but untransmitted copies until their
+       records return. A tx reset counts each as a port-reset drop and the
+       flush restores the FIFO space. Frames lost to an rx reset are counted.
+     - ``tb_egress`` and ``tb_top_reset``
+   * - DR-7
+     - A 1 ms offset step reaches the replicas only with their next
+       snapshot, so a Sync 20 ns later is stamped 1 ms early, and a 2-bit
+       epoch repeats after four steps.
+     - medium
+     - A step is applied at a master time a fixed lead after the write and
+       reaches every replica before that time. The step epoch is 16 bits.
+     - ``tb_time_unit`` and ``tb_top_ptp_step``
+   * - DR-8
+     - A 10G broadcast flood of 64-byte frames uses all queue entries with
+       11% of the cells, and a class 7 motion frame finds no entry.
+     - high
+     - Queue entries are charged like cells, with a reserve per port for
+       scheduled classes and a shared pool.
+     - ``tb_store`` and ``tb_top_flood``
+   * - DR-9
+     - Eleven flood frames end just ahead of a 10G express frame, and two
+       queue writes per copy put 209 cycles in front of it.
+     - high
+     - Express lanes commit first, an enqueue is one write to a pre-linked
+       tail entry, and refused copies cost no cycle.
+     - ``tb_store`` and ``tb_top_express_latency``
+   * - DR-10
+     - A 10G express frame admitted to end exactly at its gate close waits
+       for read slots and the clock crossing, and leaves after the close.
+     - high
+     - Admission uses the specification's worst-case path from selection to
+       the wire for the frame's lane.
+     - Planned with gates.
+   * - DR-11
+     - A color-aware two-rate meter updated in one cycle for back-to-back
+       frames of one stream needs about 3.2 ns against the 2.78 ns period.
+     - medium
+     - Commit takes a frame every two cycles, so each per-stream update has
+       two cycles with forwarding.
+     - Planned with policing (synthesis at 360 MHz and a back-to-back test).
+   * - DR-12
+     - 1,024 destination-keyed streams in 256 sets of 4 ways overflow the
+       32-entry CAM by about 200.
+     - medium
+     - Larger stream tables. The second review sized them again (case
+       SR-3).
+     - ``tb_fwd_stream_load`` and ``tb_top_stream_load``
+
+Second review
+=============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 28 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - SR-1
+     - A preemptable frame is selected while its gate is open, then a later
+       1,518-byte express frame overtakes it at the MAC, so it starts about
+       9 us after its gate closed. A MAC hold or a received pause frame
+       delays it the same way.
+     - high
+     - Each copy carries its latest start time, and MAC tx checks it just
+       before the start. A late copy returns to the core in order for a
+       later window, so its cells stay referenced until its SFD.
+     - Rule in the specification. Planned with gates.
+   * - SR-2
+     - An offset step of -1 s leaves a gate list waiting a second for its
+       next change, and a first synchronization to 1.7e9 s leaves it hours
+       behind.
+     - high
+     - During the step's lead time, each gate list (stream gates and
+       pending changes included) computes its position at the new time
+       from its base and cycle time, and switches to it at the step.
+       Admission treats the step as a possible close.
+     - Rule in the specification. Planned with gates.
+   * - SR-3
+     - 1,024 streams of one key type in 512 sets of 4 ways overflow by
+       about 38 entries on average, so most random stream sets do not fit
+       the 32-entry CAM.
+     - medium
+     - Each cell-switch stream table has 1,024 sets of 4 ways, which leaves
+       an expected overflow of about 4 entries.
+     - ``tb_fwd_stream_load`` and ``tb_top_stream_load``
+   * - SR-4
+     - Both ring copies of a stream share one handle and one recovery
+       record, so individual recovery discards the second copy as a repeat
+       and latent error detection reports a healthy path as lost.
+     - medium
+     - Individual recovery is kept per handle and ingress port, and
+       sequence recovery per compound stream, which several handles can
+       share. The two RAMs are sized separately.
+     - Rule in the specification. Planned with frame replication.
+   * - SR-5
+     - A 10G preemptable frame in progress runs its transmit FIFO dry while
+       express lanes on nine other ports take every read slot.
+     - high
+     - Lanes with a frame on the wire and a FIFO under its low mark are
+       served first, and each lane starts a copy only above a start
+       threshold that covers the worst read wait.
+     - ``tb_egress`` (underrun case)
