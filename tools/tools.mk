@@ -16,3 +16,18 @@ sim_lint = $(SIM) sim -F $(1) --top $(2) --lint-only
 
 # $(call syn_lint,FILELIST,TOP,LOG)
 syn_lint = $(SYN) lint --top $(2) --rules chip --no-latches --blackbox mtn_clock_gate -f $(1) > $(3) 2>&1
+
+# SYNTHESIS (ASAP7, slow corner)
+ASAP7_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYN_LIBS ?= $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  $(wildcard $(ASAP7_LIB_DIR)/fakeram7_*.lib $(ASAP7_LIB_DIR)/fakeregfile_*.lib)
+
+# $(call syn_run,TOP,SDC,FILELIST,OUTDIR)
+syn_run = $(SYN) --top $(1) $(foreach l,$(SYN_LIBS),--lib $(l)) --sdc $(2) \
+  --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
+  --same-polarity --threads 8 -D MTN_ASAP7_MACROS -F $(3) \
+  -o $(4)/netlist.v --stat $(4)/cells.txt > $(4)/synth.log 2>&1
