@@ -6,7 +6,7 @@ VARIANTS := cell_switch drive_bridge
 
 include tools/tools.mk
 
-.PHONY: all ci lint test elab mutants model clean
+.PHONY: all ci lint test elab mutants model synth clean
 all: lint test elab
 
 # The CI entry point
@@ -83,6 +83,14 @@ elab: $(foreach v,$(VARIANTS),$(BUILD)/elab/$(v).log)
 $(BUILD)/elab/%.log: FORCE
 	@mkdir -p $(dir $@)
 	$(call syn_lint,rtl/$*.f,mtn_$*,$@) || { cat $@; exit 1; }
+
+# SYNTHESIS
+# The whole cell switch at 360 MHz, slow corner, outside CI.
+synth: FORCE
+	@mkdir -p $(BUILD)/synth
+	$(call syn_run,mtn_cell_switch,syn/mtn_cell_switch.sdc,rtl/cell_switch.f,$(BUILD)/synth) \
+	  || { tail -50 $(BUILD)/synth/synth.log; exit 1; }
+	@tools/timing_summary $(BUILD)/synth/synth.log
 
 clean:
 	rm -rf $(BUILD)
