@@ -79,9 +79,12 @@ package mtn_pkg;
 
   localparam int unsigned TS_W = $bits(ts_t);
 
+  // The fraction and the upper seconds are dropped on purpose.
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic ts_t ts_of(ptp_time_t t);
     return '{epoch: t.epoch, sec: t.sec[15:0], ns: t.ns};
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Master state sent to every replica. A pending step is applied by the
   // master and every replica when its own time reaches step_at.

@@ -55,6 +55,12 @@ module mtn_drive_bridge
   input  logic [1:0]                capture_i
 );
 
+  // The core's XGMII outputs are idle in this variant.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [0:0][63:0] xgmii_txd_idle;
+  logic [0:0][7:0]  xgmii_txc_idle;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   mtn_switch_core #(
     .N_GMII       (N_GMII),
     .N_XGMII      (N_XGMII),
@@ -82,8 +88,8 @@ module mtn_drive_bridge
     .xgmii_rxc_i     ('0),
     .xgmii_tx_clk_i  (1'b0),
     .xgmii_tx_rst_ni (1'b0),
-    .xgmii_txd_o     (),
-    .xgmii_txc_o     (),
+    .xgmii_txd_o     (xgmii_txd_idle),
+    .xgmii_txc_o     (xgmii_txc_idle),
     .s_axis_tdata_i  (s_axis_tdata_i),
     .s_axis_tkeep_i  (s_axis_tkeep_i),
     .s_axis_tvalid_i (s_axis_tvalid_i),

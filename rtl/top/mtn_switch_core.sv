@@ -162,11 +162,14 @@ module mtn_switch_core
     logic gmii_rx_er;
     logic [63:0] xgmii_rxd;
     logic [7:0] xgmii_rxc;
+    // Each port drives the outputs of both widths, and only one set is used.
+    /* verilator lint_off UNUSEDSIGNAL */
     logic [7:0] gmii_txd;
     logic gmii_tx_en;
     logic gmii_tx_er;
     logic [63:0] xgmii_txd;
     logic [7:0] xgmii_txc;
+    /* verilator lint_on UNUSEDSIGNAL */
 
     if (IS_XGMII) begin : g_xgmii
       assign rx_clk       = xgmii_rx_clk_i[XG_INDEX];
@@ -252,6 +255,12 @@ module mtn_switch_core
 
   // The drive bridge has no XGMII port: its unused outputs are held idle
   if (N_XGMII == 0) begin : g_no_xgmii
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_xgmii_inputs;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign unused_xgmii_inputs = ^{xgmii_rx_clk_i, xgmii_rx_rst_ni, xgmii_rxd_i, xgmii_rxc_i,
+                                   xgmii_tx_clk_i, xgmii_tx_rst_ni};
     assign xgmii_txd_o = {N_XG{64'h0707_0707_0707_0707}};
     assign xgmii_txc_o = {N_XG{8'hff}};
   end
