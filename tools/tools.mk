@@ -15,7 +15,7 @@ sim_run = $(SIM) sim -F $(1) --top $(2) --seed $(3) \
 sim_lint = $(SIM) sim -F $(1) --top $(2) --lint-only
 
 # $(call syn_lint,FILELIST,TOP,LOG)
-syn_lint = $(SYN) lint --top $(2) --rules chip --no-latches --blackbox mtn_clock_gate -f $(1) > $(3) 2>&1
+syn_lint = $(SYN) lint --top $(2) --rules chip --no-latches --blackbox mtn_clock_gate -F $(1) > $(3) 2>&1
 
 # SYNTHESIS (ASAP7, slow corner)
 ASAP7_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
