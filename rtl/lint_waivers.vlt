@@ -6,3 +6,9 @@ lint_off -rule UNUSEDPARAM -file "*/pkg/mtn_pkg.sv"
 // Every reset is sampled by the disable condition of the assertion macros as
 // well as used as an asynchronous reset, which is intended.
 lint_off -rule SYNCASYNCNET
+
+// Port and lane numbers are mtn_pkg::port_t and lane_t wide in both variants.
+// The drive bridge indexes its three-port arrays with their low bits only.
+lint_off -rule WIDTHTRUNC -file "*/egr/mtn_read_engine.sv"
+lint_off -rule WIDTHEXPAND -file "*/egr/mtn_scheduler.sv"
+lint_off -rule UNUSEDSIGNAL -file "*/egr/mtn_read_engine.sv" -match "*rd_word_lane_i*"

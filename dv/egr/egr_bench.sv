@@ -1,0 +1,884 @@
+// Egress testbench: buffer stand-in, link models, host ends and the checks.
+
+module egr_bench #(
+    parameter string NAME = "tb_egress",
+    parameter int unsigned SCENARIO = 0  // 0 random, 1 tx resets, 2 shapers, 3 read underrun
+);
+
+  import mtn_pkg::*;
+  import egr_tb_pkg::*;
+
+  localparam int unsigned SCENARIO_RANDOM = 0;
+  localparam int unsigned SCENARIO_RESETS = 1;
+  localparam int unsigned SCENARIO_SHAPERS = 2;
+  localparam int unsigned SCENARIO_UNDERRUN = 3;
+  localparam int unsigned NUM_PORTS = NUM_LINE + 1;
+  localparam int unsigned NUM_LANES = 2 * NUM_LINE + 1;
+  localparam int unsigned HOST_LANE = 2 * NUM_LINE;
+  localparam int unsigned READ_LATENCY = 3;  // request cycle to word 0, as the store
+  localparam longint unsigned WATCHDOG = 2_000_000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  longint unsigned cycle = 0;
+
+  always #1 clk = !clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) $fatal(1, "%s: watchdog at cycle %0d", NAME, cycle);
+  end
+
+  // DUT SIGNALS
+  ptp_time_t now;
+  logic enq_valid;
+  enqueue_t enq;
+  logic rd_slot;
+  logic rd_req_valid;
+  cell_t rd_req_cell;
+  lane_t rd_req_lane;
+  logic rd_word_valid;
+  logic [127:0] rd_word;
+  lane_t rd_word_lane;
+  logic [1:0] rd_word_index;
+  cell_t rd_next;
+  logic rel_valid;
+  release_t rel;
+  logic [2*NUM_LINE-1:0] txl_valid;
+  lane_word_t [2*NUM_LINE-1:0] txl_word;
+  logic [2*NUM_LINE-1:0] txl_ready;
+  logic [2*NUM_LINE-1:0][5:0] txl_space;
+  logic [NUM_LINE-1:0] tx_active;
+  logic [NUM_LINE-1:0] tx_flush;
+  logic [NUM_LINE-1:0] txrec_valid;
+  tx_record_t [NUM_LINE-1:0] txrec;
+  logic [NUM_LINE-1:0] txrec_ready;
+  logic [63:0] s_tdata;
+  logic [7:0] s_tkeep;
+  logic s_tvalid;
+  logic s_tlast;
+  logic s_tready;
+  logic [63:0] m_tdata;
+  logic [7:0] m_tkeep;
+  logic m_tvalid;
+  logic m_tlast;
+  logic m_tready;
+  logic host_valid;
+  lane_word_t host_word;
+  logic host_ready;
+  logic sev_valid;
+  stat_event_t sev;
+  logic tsev_valid;
+  ts_event_t tsev;
+  tbl_req_t tbl_req;
+  tbl_rsp_t tbl_rsp;
+  reg_req_t reg_req;
+  reg_rsp_t reg_rsp;
+  logic init_done;
+
+  assign now = '{epoch: '0, sec: '0, ns: 30'(cycle), frac: '0};
+
+  mtn_egress #(
+      .N_LINE_PORTS(NUM_LINE),
+      .N_LANES     (NUM_LANES),
+      .N_QENTRIES  (4096),
+      .N_GMII      (NUM_GMII)
+  ) dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .core_ready_i   (init_done),
+      .now_i          (now),
+      .enq_valid_i    (enq_valid),
+      .enq_i          (enq),
+      .rd_slot_i      (rd_slot),
+      .rd_req_valid_o (rd_req_valid),
+      .rd_req_cell_o  (rd_req_cell),
+      .rd_req_lane_o  (rd_req_lane),
+      .rd_word_valid_i(rd_word_valid),
+      .rd_word_i      (rd_word),
+      .rd_word_lane_i (rd_word_lane),
+      .rd_word_index_i(rd_word_index),
+      .rd_next_i      (rd_next),
+      .rel_valid_o    (rel_valid),
+      .rel_o          (rel),
+      .txl_valid_o    (txl_valid),
+      .txl_word_o     (txl_word),
+      .txl_ready_i    (txl_ready),
+      .txl_space_i    (txl_space),
+      .tx_active_i    (tx_active),
+      .tx_flush_i     (tx_flush),
+      .txrec_valid_i  (txrec_valid),
+      .txrec_i        (txrec),
+      .txrec_ready_o  (txrec_ready),
+      .s_axis_tdata_i (s_tdata),
+      .s_axis_tkeep_i (s_tkeep),
+      .s_axis_tvalid_i(s_tvalid),
+      .s_axis_tlast_i (s_tlast),
+      .s_axis_tready_o(s_tready),
+      .m_axis_tdata_o (m_tdata),
+      .m_axis_tkeep_o (m_tkeep),
+      .m_axis_tvalid_o(m_tvalid),
+      .m_axis_tlast_o (m_tlast),
+      .m_axis_tready_i(m_tready),
+      .host_valid_o   (host_valid),
+      .host_word_o    (host_word),
+      .host_ready_i   (host_ready),
+      .sev_valid_o    (sev_valid),
+      .sev_o          (sev),
+      .tsev_valid_o   (tsev_valid),
+      .tsev_o         (tsev),
+      .tbl_req_i      (tbl_req),
+      .tbl_rsp_o      (tbl_rsp),
+      .reg_req_i      (reg_req),
+      .reg_rsp_o      (reg_rsp),
+      .init_done_o    (init_done)
+  );
+
+  // LINK MODELS
+  logic [NUM_LINE-1:0] reset_request = '0;
+  int unsigned reset_cycles = 200;
+  int unsigned discard_percent = 0;
+
+  for (genvar p = 0; p < NUM_LINE; p++) begin : g_link
+    egr_link_model #(
+        .PORT(p),
+        .BYTES_PER_CYCLE((p < NUM_GMII) ? 0.34722 : 3.47222)
+    ) u_link (
+        .clk_i            (clk),
+        .rst_ni           (rst_n),
+        .txl_valid_i      (txl_valid[2*p+:2]),
+        .txl_word_i       (txl_word[2*p+:2]),
+        .txl_ready_o      (txl_ready[2*p+:2]),
+        .txl_space_o      (txl_space[2*p+:2]),
+        .tx_active_o      (tx_active[p]),
+        .tx_flush_o       (tx_flush[p]),
+        .txrec_valid_o    (txrec_valid[p]),
+        .txrec_o          (txrec[p]),
+        .txrec_ready_i    (txrec_ready[p]),
+        .reset_request_i  (reset_request[p]),
+        .reset_cycles_i   (reset_cycles),
+        .discard_percent_i(discard_percent),
+        .cycle_i          (cycle)
+    );
+  end
+
+  // BUFFER STAND-IN: READ SLOTS, CELL WORDS AND RELEASES
+  typedef struct {
+    logic valid;
+    cell_t cell_index;
+    lane_t lane;
+    int unsigned index;
+  } read_t;
+
+  read_t reads[longint unsigned];
+  int unsigned releases[string];
+  int unsigned expected_releases[string];
+  int unsigned cell_owner[int unsigned];
+
+  function automatic string release_key(int unsigned head, int unsigned port, int unsigned tclass);
+    return $sformatf("%0d:%0d:%0d", head, port, tclass);
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_slot <= 1'b0;
+      rd_word_valid <= 1'b0;
+    end else begin
+      rd_slot <= (cycle % 4 == 0);
+      if (rd_req_valid) begin
+        if (!rd_slot) fail("read request outside a read slot");
+        if (!cell_owner.exists(rd_req_cell)) begin
+          fail($sformatf("read of free cell %0d by lane %0d", rd_req_cell, rd_req_lane));
+        end
+        for (int k = 0; k < 4; k++) begin
+          read_t r;
+          r.valid = 1'b1;
+          r.cell_index = rd_req_cell;
+          r.lane = rd_req_lane;
+          r.index = k;
+          reads[cycle+READ_LATENCY-1+k] = r;
+        end
+      end
+      rd_word_valid <= 1'b0;
+      if (reads.exists(cycle)) begin
+        read_t r;
+        r = reads[cycle];
+        reads.delete(cycle);
+        rd_word_valid <= 1'b1;
+        rd_word_lane <= r.lane;
+        rd_word_index <= 2'(r.index);
+        rd_word <= cell_words.exists(
+            r.cell_index * 4 + r.index
+        ) ? cell_words[r.cell_index*4+r.index] : 'x;
+        rd_next <= (r.index == 0) ? cell_link[r.cell_index] : 'x;
+      end
+      if (rel_valid) begin
+        string key;
+        key = release_key(rel.head, rel.port, rel.tclass);
+        if (!releases.exists(key)) releases[key] = 0;
+        releases[key]++;
+        if (!frames.exists(rel.head)) begin
+          fail($sformatf("release of unknown frame %0d", rel.head));
+        end else begin
+          frames[rel.head].references--;
+          if (frames[rel.head].references == 0) begin
+            foreach (frames[rel.head].cells[i]) begin
+              cell_owner.delete(frames[rel.head].cells[i]);
+              free_cells.push_back(frames[rel.head].cells[i]);
+            end
+            frames.delete(rel.head);
+          end
+        end
+      end
+    end
+  end
+
+  // ENQUEUE AND THE SCHEDULING MODEL
+  enqueue_t enq_pending[$];
+  int unsigned model_queue[NUM_PORTS*8][$];
+  int unsigned host_expected[$];
+  logic [NUM_PORTS-1:0] strict_check;
+  int unsigned outstanding = 0;
+  int unsigned deq_id = 0;
+  logic deq_check = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      enq_valid <= 1'b0;
+    end else begin
+      enq_valid <= 1'b0;
+      if (enq_pending.size() != 0 && ($urandom_range(0, 3) != 0)) begin
+        enqueue_t e;
+        e = enq_pending.pop_front();
+        enq_valid <= 1'b1;
+        enq <= e;
+      end
+    end
+  end
+
+  // The model samples in the middle of the cycle, where every signal of the
+  // cycle is settled. A dequeue sees the enqueues of earlier cycles only.
+  always @(negedge clk) begin
+    if (rst_n) begin
+      // dequeue: strict priority on the lane and order per queue
+      if (deq_check) begin
+        if (!dut.deq_copy_valid) fail("dequeue without its copy");
+        else if (id_of(dut.deq_copy) != deq_id)
+          fail($sformatf("dequeued copy %0d, expected %0d", id_of(dut.deq_copy), deq_id));
+      end
+      deq_check = 1'b0;
+      if (dut.deq_valid) begin
+        int unsigned port;
+        int unsigned tclass;
+        int unsigned lane;
+        port   = dut.deq_queue >> 3;
+        tclass = dut.deq_queue & 7;
+        lane   = dut.deq_lane;
+        if (model_queue[port*8+tclass].size() == 0) begin
+          fail($sformatf("dequeue from empty queue %0d:%0d", port, tclass));
+        end else begin
+          deq_id = model_queue[port*8+tclass].pop_front();
+          deq_check = 1'b1;
+          if (lane != lane_of_copy(port, tclass))
+            fail($sformatf("copy %0d of port %0d class %0d on lane %0d", deq_id, port, tclass, lane
+                 ));
+          if (strict_check[port]) begin
+            for (int c = 7; c > int'(tclass); c--) begin
+              if ((model_queue[port*8+c].size() != 0) && (lane_of_copy(port, c) == lane))
+                fail($sformatf(
+                     "port %0d lane %0d: class %0d chosen while class %0d waits",
+                     port,
+                     lane,
+                     tclass,
+                     c
+                     ));
+            end
+          end
+          if (port == HOST_PORT) host_expected.push_back(deq_id);
+        end
+      end
+      if (enq_valid) begin
+        model_queue[int'(enq.port)*8+int'(enq.tclass)].push_back(id_of(enq.copy));
+      end
+    end
+  end
+
+  // Queue one frame with copies to the given ports, all in one class.
+  function automatic int unsigned offer(int unsigned length, logic [NUM_PORTS-1:0] ports,
+                                        int unsigned tclass);
+    int unsigned head;
+    head = new_frame(length);
+    if (head == 0) return 0;
+    foreach (frames[head].cells[i]) cell_owner[frames[head].cells[i]] = head;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (ports[p]) begin
+        copy_info_t info;
+        enqueue_t e;
+        string key;
+        if (next_copy_id >= 65536) $fatal(1, "copy ids exhausted");
+        info = make_copy(head, p, tclass, next_copy_id);
+        copies[next_copy_id] = info;
+        next_copy_id++;
+        frames[head].references++;
+        key = release_key(head, p, tclass);
+        if (!expected_releases.exists(key)) expected_releases[key] = 0;
+        expected_releases[key]++;
+        e.port   = port_t'(p);
+        e.tclass = class_t'(tclass);
+        e.copy   = info.copy;
+        enq_pending.push_back(e);
+        outstanding++;
+      end
+    end
+    return head;
+  endfunction
+
+  function automatic int unsigned queued_for(int unsigned port, int unsigned tclass);
+    int unsigned count = 0;
+    foreach (enq_pending[i])
+    if (enq_pending[i].port == port && enq_pending[i].tclass == tclass) count++;
+    return count;
+  endfunction
+
+  // EVENTS
+  int unsigned aborted_drops = 0;
+  int unsigned flushed_drops = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_read_engine.drop_valid_o) aborted_drops++;
+    if (rst_n && dut.u_tx_tracker.walk_pop) flushed_drops++;
+  end
+
+  int unsigned ts_events = 0;
+  int unsigned ts_expected = 0;
+  ts_t host_first_beat[int unsigned];
+
+  always @(posedge clk) begin
+    if (rst_n && sev_valid) begin
+      int unsigned id;
+      id = sev.ingress_ts.ns;
+      if (!copies.exists(id)) begin
+        fail($sformatf("event for unknown copy %0d", id));
+      end else if (copies[id].done) begin
+        fail($sformatf("second event for copy %0d", id));
+      end else begin
+        copy_info_t info;
+        info = copies[id];
+        copies[id].done = 1'b1;
+        copies_done++;
+        outstanding--;
+        if (sev.port != info.port) fail($sformatf("copy %0d: event port %0d", id, sev.port));
+        if ((sev.stream_valid != info.copy.stream_valid) || (sev.stream != info.copy.stream))
+          fail($sformatf("copy %0d: event stream", id));
+        if (sev.kind == STAT_SENT) begin
+          copies_sent++;
+          if (info.port == HOST_PORT) begin
+            if (!host_first_beat.exists(id) || (sev.egress_ts != host_first_beat[id]))
+              fail($sformatf("host copy %0d: egress timestamp", id));
+          end else if (!info.sent || (sev.egress_ts != info.egress_ts)) begin
+            fail($sformatf("copy %0d: sent event without its tx record", id));
+          end
+          if (sev.ingress_ts != info.copy.ingress_ts) fail($sformatf("copy %0d: ingress ts", id));
+          if (info.copy.ts_req && (info.port != HOST_PORT)) ts_expected++;
+        end else if (sev.kind == STAT_EGRESS_DROP) begin
+          copies_dropped++;
+          if (sev.reason != DROP_PORT_RESET) fail($sformatf("copy %0d: drop reason", id));
+          if (info.sent) fail($sformatf("copy %0d: dropped after it was sent", id));
+        end else begin
+          fail($sformatf("copy %0d: event kind %0d", id, sev.kind));
+        end
+      end
+    end
+    if (rst_n && tsev_valid) begin
+      int unsigned id;
+      ts_events++;
+      id = 0;
+      foreach (copies[i]) begin
+        if (copies[i].sent && copies[i].copy.ts_req && (copies[i].egress_ts == tsev.ts) &&
+            (copies[i].port == tsev.port))
+          id = i;
+      end
+      if (id == 0) fail("timestamp event without a tagged copy");
+      else if (!tsev.egress || !tsev.host_tagged ||
+               (tsev.seq_id_or_tag != 16'(copies[id].copy.ts_tag)))
+        fail($sformatf("copy %0d: timestamp event fields", id));
+    end
+  end
+
+  // HOST OUTPUT
+  int unsigned host_beat = 0;
+  int unsigned host_id = 0;
+  int unsigned host_frames = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      m_tready <= 1'b0;
+    end else begin
+      m_tready <= ($urandom_range(0, 2) != 0);
+      if (m_tvalid && m_tready) begin
+        if (host_beat == 0) begin
+          if (host_expected.size() == 0) begin
+            fail("host output without a host copy");
+          end else begin
+            copy_t c;
+            host_id = host_expected.pop_front();
+            c = copies[host_id].copy;
+            if ((m_tdata[3:0] != c.src_port) || (m_tdata[7:4] != c.host_reason) ||
+                (m_tdata[8] != c.stream_valid) || (m_tdata[25:16] != c.stream) ||
+                (m_tdata[45:32] != c.edit.length) || (m_tkeep != 8'hff) || m_tlast)
+              fail($sformatf("host copy %0d: header beat %h", host_id, m_tdata));
+          end
+        end else if (host_beat == 1) begin
+          copy_t c;
+          c = copies[host_id].copy;
+          if (m_tdata != {c.ingress_ts.epoch, c.ingress_ts.sec, 2'b00, c.ingress_ts.ns})
+            fail($sformatf("host copy %0d: timestamp beat %h", host_id, m_tdata));
+        end else begin
+          int unsigned head;
+          int unsigned first;
+          int unsigned length;
+          head   = copies[host_id].copy.head;
+          length = copies[host_id].copy.edit.length;
+          first  = (host_beat - 2) * 8;
+          if (host_beat == 2) host_first_beat[host_id] = ts_of(now);
+          for (int b = 0; b < 8; b++) begin
+            if (first + b < length) begin
+              if (!m_tkeep[b] ||
+              (m_tdata[8*b+:8] != copies[host_id].words[(first+b)/16][8*((first+b)%16)+:8])) begin
+                fail($sformatf("host copy %0d: byte %0d", host_id, first + b));
+                break;
+              end
+            end else if (m_tkeep[b]) begin
+              fail($sformatf("host copy %0d: keep past the end", host_id));
+            end
+          end
+          if (m_tlast != (first + 8 >= length)) fail($sformatf("host copy %0d: tlast", host_id));
+        end
+        host_beat = m_tlast ? 0 : host_beat + 1;
+        if (m_tlast) host_frames++;
+      end
+    end
+  end
+
+  // HOST INPUT
+  typedef struct {
+    logic [63:0] beats[$];
+    logic [7:0]  keeps[$];
+  } host_frame_t;
+
+  host_frame_t host_in[$];
+  lane_word_t host_words[$];
+  int unsigned host_in_frames = 0;
+  int unsigned host_words_seen = 0;
+
+  // Words the host rx lane must carry for a frame of the given beats.
+  function automatic void expect_host_words(logic [63:0] header, host_frame_t frame);
+    logic [7:0] bytes[$];
+    logic error;
+    int unsigned length;
+    int unsigned padded;
+    int unsigned words;
+    host_tx_meta_t meta;
+    error = 1'b0;
+    meta = '{
+        use_mask: header[15],
+        mask: header[10:0],
+        class_valid: header[19],
+        tclass: header[18:16],
+        ts_req: header[32],
+        ts_tag: header[31:24]
+    };
+    foreach (frame.beats[i]) begin
+      int unsigned kept;
+      logic last;
+      last = (i == frame.beats.size() - 1);
+      if (bytes.size() >= MAX_FRAME_BYTES) begin
+        for (int b = 0; b < 8; b++)
+        bytes.push_back(frame.keeps[i][b] ? frame.beats[i][8*b+:8] : 8'h00);
+        error = 1'b1;
+        break;
+      end
+      kept = 0;
+      for (int b = 0; b < 8; b++) if (frame.keeps[i][b]) kept = b + 1;
+      if (!last && (frame.keeps[i] != 8'hff)) error = 1'b1;
+      if (last && ((frame.keeps[i] == 0) || ((frame.keeps[i] & (frame.keeps[i] + 1)) != 0)))
+        error = 1'b1;
+      for (int b = 0; b < (last ? kept : 8); b++)
+      bytes.push_back(frame.keeps[i][b] ? frame.beats[i][8*b+:8] : 8'h00);
+    end
+    length = bytes.size();
+    padded = (length < MIN_FRAME_BYTES) ? MIN_FRAME_BYTES : length;
+    while (bytes.size() < padded) bytes.push_back(8'h00);
+    while (bytes.size() % 8 != 0) bytes.push_back(8'h00);
+    words = (padded + 15) / 16;
+    for (int w = 0; w < words; w++) begin
+      lane_word_t word;
+      word = '0;
+      word.sof = (w == 0);
+      word.eof = (w == words - 1);
+      word.last_bytes = word.eof ? 4'((padded - 1) % 16) : 4'hf;
+      for (int b = 0; b < 16; b++) begin
+        if (w * 16 + b < bytes.size()) word.data[8*b+:8] = bytes[w*16+b];
+      end
+      if (word.sof) word.side = 64'(meta);
+      if (word.eof) word.side = 64'({error, len_t'(padded)});
+      host_words.push_back(word);
+    end
+  endfunction
+
+  task automatic send_host_frame(int unsigned length, int unsigned fault);
+    host_frame_t frame;
+    logic [63:0] header;
+    int unsigned beats;
+    header = {$urandom, $urandom};
+    header[63:33] = '0;
+    header[23:20] = '0;
+    header[14:11] = '0;
+    beats = (length + 7) / 8;
+    for (int i = 0; i < beats; i++) begin
+      logic [7:0] keep;
+      keep = 8'hff;
+      if (i == beats - 1 && (length % 8 != 0)) keep = 8'hff >> (8 - length % 8);
+      frame.beats.push_back({$urandom, $urandom});
+      frame.keeps.push_back(keep);
+    end
+    if (fault == 1) frame.keeps[beats-1] = 8'b0000_0101;  // hole in the last beat
+    if (fault == 2 && beats > 2) frame.keeps[1] = 8'h0f;  // short beat inside the frame
+    if (fault != 3) expect_host_words(header, frame);
+    @(posedge clk);
+    s_tvalid <= 1'b1;
+    s_tdata  <= header;
+    s_tkeep  <= 8'hff;
+    s_tlast  <= (fault == 3);
+    @(posedge clk iff s_tready);
+    if (fault != 3) begin
+      foreach (frame.beats[i]) begin
+        while ($urandom_range(
+            0, 4
+        ) == 0) begin
+          s_tvalid <= 1'b0;
+          @(posedge clk);
+        end
+        s_tvalid <= 1'b1;
+        s_tdata  <= frame.beats[i];
+        s_tkeep  <= frame.keeps[i];
+        s_tlast  <= (i == frame.beats.size() - 1);
+        @(posedge clk iff s_tready);
+      end
+    end
+    s_tvalid <= 1'b0;
+    host_in_frames++;
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      host_ready <= 1'b0;
+    end else begin
+      host_ready <= ($urandom_range(0, 3) != 0);
+      if (host_valid && host_ready) begin
+        host_words_seen++;
+        if (host_words.size() == 0) begin
+          fail("host lane word without a host frame");
+        end else begin
+          lane_word_t expected;
+          expected = host_words.pop_front();
+          if (host_word != expected)
+            fail($sformatf(
+                 "host lane word %0d: %h expected %h", host_words_seen, host_word, expected));
+        end
+      end
+    end
+  end
+
+  // REGISTER ACCESS
+  task automatic reg_write(logic [11:0] addr, logic [31:0] data);
+    @(posedge clk);
+    reg_req <= '{valid: 1'b1, write: 1'b1, addr: 16'(addr), wdata: data, wstrb: 4'hf};
+    @(posedge clk iff reg_rsp.ready);
+    if (reg_rsp.error) fail($sformatf("register write %h refused", addr));
+    reg_req <= '0;
+  endtask
+
+  task automatic reg_read(logic [11:0] addr, output logic [31:0] data, output logic error);
+    @(posedge clk);
+    reg_req <= '{valid: 1'b1, write: 1'b0, addr: 16'(addr), wdata: '0, wstrb: 4'hf};
+    @(posedge clk iff reg_rsp.ready);
+    data  = reg_rsp.rdata;
+    error = reg_rsp.error;
+    reg_req <= '0;
+  endtask
+
+  task automatic wait_drained(longint unsigned limit);
+    longint unsigned start;
+    start = cycle;
+    while ((outstanding != 0 || enq_pending.size() != 0) && (cycle - start < limit)) @(posedge clk);
+    repeat (200) @(posedge clk);
+  endtask
+
+  // SCENARIOS
+  function automatic int unsigned random_length();
+    int unsigned pick;
+    pick = $urandom_range(0, 99);
+    if (pick < 60) return $urandom_range(60, 200);
+    if (pick < 90) return $urandom_range(201, 700);
+    return $urandom_range(701, 1518);
+  endfunction
+
+  task automatic random_traffic(int unsigned frames, logic with_host);
+    for (int f = 0; f < frames; f++) begin
+      logic [NUM_PORTS-1:0] ports;
+      int unsigned length;
+      ports = '0;
+      ports[$urandom_range(0, NUM_LINE-1)] = 1'b1;
+      if ($urandom_range(0, 3) == 0) ports[$urandom_range(0, NUM_LINE-1)] = 1'b1;
+      if ($urandom_range(0, 9) == 0) ports[$urandom_range(0, NUM_LINE-1)] = 1'b1;
+      if (with_host && ($urandom_range(0, 5) == 0)) ports[HOST_PORT] = 1'b1;
+      length = random_length();
+      // Slow ports take mostly short frames, to keep the run short.
+      for (int p = 0; p < NUM_GMII; p++) begin
+        if (ports[p] && length > 300 && $urandom_range(0, 3) != 0) length = $urandom_range(60, 300);
+      end
+      while (offer(length, ports, $urandom_range(0, 7)) == 0) @(posedge clk);
+      while (outstanding > 1500) @(posedge clk);
+      if ($urandom_range(0, 1) == 0) @(posedge clk);
+    end
+  endtask
+
+  task automatic set_lane_maps();
+    for (int p = 0; p < NUM_LINE; p++) begin
+      logic [7:0] map;
+      map = (p % 3 == 0) ? 8'h00 : ((p % 3 == 1) ? 8'h0f : 8'h55);
+      reg_write(12'h000 + 12'(4 * p), 32'(map));
+      preempt_map[p] = map;
+    end
+  endtask
+
+  task automatic check_end();
+    logic [31:0] value;
+    logic error;
+    foreach (expected_releases[key]) begin
+      if (!releases.exists(key) || releases[key] != expected_releases[key])
+        fail($sformatf(
+             "releases of %s: %0d expected %0d",
+             key,
+             releases.exists(
+                 key
+             ) ? releases[key] : 0,
+             expected_releases[key]
+             ));
+    end
+    foreach (releases[key]) begin
+      if (!expected_releases.exists(key)) fail($sformatf("unexpected release %s", key));
+    end
+    if (frames.size() != 0) fail($sformatf("%0d frames never freed", frames.size()));
+    if (free_cells.size() != NUM_CELLS - 1) fail("cells missing from the free list");
+    foreach (copies[id]) if (!copies[id].done) fail($sformatf("copy %0d has no event", id));
+    if (ts_events != ts_expected)
+      fail($sformatf("%0d timestamp events, expected %0d", ts_events, ts_expected));
+    if (host_words.size() != 0) fail($sformatf("%0d host lane words missing", host_words.size()));
+    for (int q = 0; q < NUM_PORTS * 8; q++) begin
+      reg_read(12'h200 + 12'(4 * q), value, error);
+      if (error || value != 0) fail($sformatf("queue %0d length %0d at the end", q, value));
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      reg_read(12'h080 + 12'(4 * p), value, error);
+      if (error || value != 0) fail($sformatf("port %0d projection %0d at the end", p, value));
+    end
+    reg_read(12'h144, value, error);
+    if (value != 4096) fail($sformatf("%0d free queue entries at the end", value));
+    reg_read(12'h9fc, value, error);
+    if (!error) fail("unmapped register answered without error");
+    @(posedge clk);
+    reg_req <= '{valid: 1'b1, write: 1'b1, addr: 16'h140, wdata: '0, wstrb: 4'hf};
+    @(posedge clk iff reg_rsp.ready);
+    if (!reg_rsp.error) fail("write of a read-only register answered without error");
+    reg_req <= '0;
+  endtask
+
+  // Measured wire rate of one port and class between two cycles, in Mb/s.
+  function automatic real measured_rate(int unsigned port, int unsigned tclass,
+                                        longint unsigned from, longint unsigned to);
+    longint unsigned bytes = 0;
+    foreach (copies[id]) begin
+      if (copies[id].sent && copies[id].port == port && copies[id].tclass == tclass &&
+          copies[id].egress_ts.ns >= from && copies[id].egress_ts.ns < to)
+        bytes += wire_bytes(copies[id].copy);
+    end
+    return real'(bytes) * 8.0 * 360.0 / real'(to - from);
+  endfunction
+
+  // Shaped classes must hold their slope within 3%. Best effort takes the
+  // rest of the line, less the start gaps of the link model (4% allowed).
+  task automatic check_rate(int unsigned port, int unsigned tclass, real expected,
+                            longint unsigned from, longint unsigned to, real below = 0.97);
+    real rate;
+    rate = measured_rate(port, tclass, from, to);
+    $display("%s: port %0d class %0d %0.1f Mb/s, expected %0.1f", NAME, port, tclass, rate,
+             expected);
+    if (rate < expected * below || rate > expected * 1.03)
+      fail($sformatf(
+           "port %0d class %0d rate %0.1f Mb/s, expected %0.1f", port, tclass, rate, expected));
+  endtask
+
+  task automatic shape(int unsigned port, int unsigned tclass, real mbps, int unsigned hi,
+                       int unsigned lo);
+    logic [31:0] slope;
+    slope = 32'(longint'(mbps * 65536.0 / 360.0));
+    reg_write(12'h400 + 12'(16 * (port * 8 + tclass)), slope);
+    reg_write(12'h404 + 12'(16 * (port * 8 + tclass)), hi);
+    reg_write(12'h408 + 12'(16 * (port * 8 + tclass)), lo);
+  endtask
+
+  initial begin
+    logic [31:0] value;
+    logic error;
+    s_tvalid = 1'b0;
+    s_tdata = '0;
+    s_tkeep = '0;
+    s_tlast = 1'b0;
+    reg_req = '0;
+    tbl_req = '0;
+    preempt_map = '0;
+    strict_check = '1;
+    for (int c = 1; c < NUM_CELLS; c++) free_cells.push_back(c);
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+
+    // access in the first cycle after reset
+    reg_read(12'h140, value, error);
+    if (error || value[0]) fail("status during the sweep");
+    while (!init_done) @(posedge clk);
+    reg_read(12'h140, value, error);
+    if (!value[0]) fail("status after the sweep");
+
+    // tables are not owned here
+    @(posedge clk);
+    tbl_req <= '{valid: 1'b1, table_id: TBL_FDB, op: TBL_OP_READ, index: 16'd7, data: '0};
+    @(posedge clk);
+    tbl_req <= '0;
+    @(posedge clk iff tbl_rsp.done);
+    if (tbl_rsp.status != TBL_BAD_TABLE || tbl_rsp.index != 16'd7) fail("table command answer");
+
+    case (SCENARIO)
+      SCENARIO_RANDOM: begin
+        set_lane_maps();
+        fork
+          random_traffic(700, 1'b1);
+          begin
+            for (int f = 0; f < 60; f++) send_host_frame($urandom_range(1, 1518), 0);
+            send_host_frame(30, 0);
+            send_host_frame(47, 1);
+            send_host_frame(300, 2);
+            send_host_frame(2100, 0);
+            send_host_frame(100, 3);
+            send_host_frame(2000, 0);
+            send_host_frame(64, 0);
+          end
+        join
+        wait_drained(1_500_000);
+      end
+
+      SCENARIO_RESETS: begin
+        set_lane_maps();
+        discard_percent = 2;
+        fork
+          random_traffic(500, 1'b1);
+          begin
+            for (int r = 0; r < 8; r++) begin
+              int unsigned port;
+              repeat ($urandom_range(3000, 9000)) @(posedge clk);
+              port = (r % 2 == 0) ? $urandom_range(8, 9) : $urandom_range(0, 7);
+              reset_cycles = $urandom_range(20, 400);
+              reset_request[port] <= 1'b1;
+              @(posedge clk);
+              reset_request <= '0;
+            end
+          end
+        join
+        wait_drained(1_500_000);
+        $display("%s: drops of aborted copies %0d, of flushed copies %0d", NAME, aborted_drops,
+                 flushed_drops);
+        if (aborted_drops == 0 || flushed_drops == 0) fail("a drop path was not exercised");
+        for (int p = 0; p < NUM_LINE; p++) begin
+          reg_read(12'h100 + 12'(4 * p), value, error);
+          if (g_link_dropped(p) == 0 && value != 0) fail("drop counter without drops");
+        end
+      end
+
+      SCENARIO_SHAPERS: begin
+        longint unsigned from;
+        longint unsigned to;
+        strict_check = '0;
+        // two shaped classes and best effort on both 10G ports
+        shape(8, 6, 3000.0, 30000, 30000);
+        shape(8, 5, 2000.0, 30000, 30000);
+        shape(9, 7, 1500.0, 30000, 30000);
+        reg_write(12'h040 + 12'(4 * 8), 32'h60);
+        reg_write(12'h040 + 12'(4 * 9), 32'h80);
+        // Every class keeps a backlog for the whole measurement.
+        for (int k = 0; k < 5; k++) begin
+          fork
+            automatic int unsigned port = (k < 3) ? 8 : 9;
+            automatic
+            int unsigned
+            tclass = (k == 0) ? 6 : ((k == 1) ? 5 : ((k == 2) ? 0 : ((k == 3) ? 7 : 1)));
+            while (cycle < 150_000) begin
+              if (model_queue[port*8+tclass].size() + queued_for(port, tclass) < 16) begin
+                void'(offer($urandom_range(100, 400), 11'(1) << port, tclass));
+              end
+              @(posedge clk);
+            end
+          join_none
+        end
+        wait (cycle >= 150_000);
+        from = 8000;
+        to   = cycle - 2000;
+        check_rate(8, 6, 3000.0, from, to);
+        check_rate(8, 5, 2000.0, from, to);
+        check_rate(8, 0, 5000.0, from, to, 0.96);
+        check_rate(9, 7, 1500.0, from, to);
+        check_rate(9, 1, 8500.0, from, to, 0.96);
+        reg_read(12'h40c + 12'(16 * (8 * 8 + 6)), value, error);
+        $display("%s: credit of port 8 class 6 at the end of the load: %0d", NAME, $signed(value)
+                 / 256);
+        wait_drained(500_000);
+      end
+
+      SCENARIO_UNDERRUN: begin
+        // 10G port 9 sends long preemptable frames; then express backlogs
+        // arrive on the nine other ports while one of them is mid-frame.
+        reg_write(12'h000 + 12'(4 * 9), 32'h0f);
+        preempt_map[9] = 8'h0f;
+        for (int f = 0; f < 24; f++) void'(offer(1518, 11'(1) << 9, 0));
+        while (!(g_link[9].u_link.sending && g_link[9].u_link.lane == 1 &&
+                 g_link[9].u_link.next_word > 40))
+        @(posedge clk);
+        for (int f = 0; f < 4; f++) begin
+          for (int p = 0; p < 9; p++) void'(offer(1518, 11'(1) << p, 7));
+        end
+        wait_drained(1_500_000);
+        $display(
+            "%s: lowest tx FIFO level while a frame was on the wire: port 9 preemptable %0d, port 8 express %0d words",
+            NAME, g_link[9].u_link.minimum_level[1], g_link[8].u_link.minimum_level[0]);
+      end
+
+      default: fail("unknown scenario");
+    endcase
+
+    check_end();
+    $display(
+        "%s: %0d copies, %0d sent, %0d dropped, %0d host frames out, %0d host frames in, %0d cycles",
+        NAME, copies.size(), copies_sent, copies_dropped, host_frames, host_in_frames, cycle);
+    if (errors == 0) $display("PASS %s", NAME);
+    else $error("%s: %0d errors", NAME, errors);
+    $finish;
+  end
+
+  function automatic int unsigned g_link_dropped(int unsigned port);
+    int unsigned count = 0;
+    foreach (copies[id])
+    if (copies[id].port == port && copies[id].done && !copies[id].sent) count++;
+    return count;
+  endfunction
+
+endmodule

@@ -1,0 +1,10 @@
+mtn_egr_arbiter.sv
+mtn_cbs.sv
+mtn_queue_mgr.sv
+mtn_scheduler.sv
+mtn_read_engine.sv
+mtn_tx_tracker.sv
+mtn_host_rx.sv
+mtn_host_tx.sv
+mtn_egress_regs.sv
+mtn_egress.sv
