@@ -1,0 +1,169 @@
+Clocks, resets and crossings
+============================
+
+The switch core runs on one clock and every line port brings its own. Each
+clock has its own active-low reset, which is asserted asynchronously and
+released synchronously by a reset synchronizer in that domain. Signals cross
+between domains only through the wrappers in ``rtl/common``.
+
+Domains
+-------
+
+.. list-table:: Clock and reset domains
+   :header-rows: 1
+
+   * - Domain
+     - Clock
+     - Reset
+     - Logic
+   * - core
+     - ``clk_i``, 360 MHz
+     - ``rst_ni``
+     - buffer, forwarding, commit, queues, statistics, time master,
+       registers, host AXI4-Stream ports
+   * - GMII rx, port p
+     - ``gmii_rx_clk_i[p]``, 125 MHz from the PHY
+     - ``gmii_rx_rst_ni[p]``
+     - MAC rx, MAC merge rx, rx time replica
+   * - GMII tx
+     - ``gmii_tx_clk_i``, 125 MHz, shared by the 1G ports
+     - ``gmii_tx_rst_ni[p]``, one per port
+     - MAC tx, tag editor, MAC merge tx, tx time replica
+   * - XGMII rx, port p
+     - ``xgmii_rx_clk_i[p]``, 156.25 MHz from the PHY
+     - ``xgmii_rx_rst_ni[p]``
+     - as GMII rx
+   * - XGMII tx
+     - ``xgmii_tx_clk_i``, 156.25 MHz, shared by the 10G ports
+     - ``xgmii_tx_rst_ni[p]``, one per port
+     - as GMII tx
+
+Line clocks may differ from their nominal frequency by up to 100 ppm and
+have no phase relation to the core clock or to each other.
+
+Reset synchronizer
+------------------
+
+``mtn_reset_sync`` takes an asynchronous reset and drives the reset of one
+domain. Its output goes low as soon as ``rst_ni`` goes low, with no clock
+needed, and goes high at the second rising edge of ``clk_i`` after
+``rst_ni`` has gone high. Every domain's logic is reset from such an output.
+
+Crossing wrappers
+-----------------
+
+.. list-table:: Wrappers for signals between domains
+   :header-rows: 1
+
+   * - Wrapper
+     - Carries
+     - Latency
+   * - ``mtn_async_fifo``
+     - frame words and events
+     - a written word can be read after two to three read clocks
+   * - ``mtn_bundle_sync``
+     - multi-bit values (time snapshots, configuration)
+     - ``dst_valid_o`` three to four destination clocks after the transfer
+       starts, and ``src_ready_o`` again two to three source clocks later
+   * - ``mtn_sync_2ff``
+     - levels and Gray-coded buses
+     - two destination clocks
+   * - ``mtn_pulse_sync``
+     - single-cycle events
+     - two to three destination clocks
+
+A pulse into ``mtn_pulse_sync`` toggles a level, and the destination makes
+one pulse for each change it sees. Source pulses must be at least two
+destination periods plus one source period apart, or two of them may merge
+into one. A reset of one side alone can lose a pulse in flight or, when the
+source is reset with its level high, make one extra pulse.
+
+``mtn_bundle_sync`` holds the value of a transfer until the destination has
+acknowledged it, so ``src_ready_o`` is low for one round trip after every
+transfer and while the source is in reset. ``dst_data_o`` is held from its
+``dst_valid_o`` pulse until the next one. The crossing is meant for values
+that describe a state, which a repeated delivery does not change:
+
+* A destination reset drops the transfer in flight. The destination gives no
+  pulse until a transfer started after its reset, so it never delivers a
+  value older than that.
+* A source reset can lose the transfer in flight or the first transfer
+  after it, or deliver such a value twice. The last value sent is always
+  delivered.
+
+Crossing FIFO
+-------------
+
+``mtn_async_fifo`` is a show-ahead FIFO with Gray-coded pointers and
+two-flop synchronizers. ``DEPTH`` is a power of two.
+
+Normal operation
+~~~~~~~~~~~~~~~~
+
+* The write side takes a word on a rising ``wr_clk_i`` with ``wr_valid_i``
+  and ``wr_ready_o`` both high. ``wr_ready_o`` is high while the side is in
+  service and the FIFO, as seen by the writer, is not full.
+* ``wr_space_o`` is the number of free entries as seen by the writer. It
+  lags reads by the synchronizer delay, so it may be lower than the true
+  space but never higher, and it is zero while the write side is out of
+  service.
+* ``rd_data_o`` shows the oldest word while ``rd_valid_o`` is high. The word
+  is removed on a rising ``rd_clk_i`` with ``rd_valid_o`` and ``rd_ready_i``
+  both high. Until then ``rd_valid_o`` and ``rd_data_o`` stay stable, unless
+  the read side goes out of service.
+* Words are read in the order written, each once.
+
+Reset of one side
+~~~~~~~~~~~~~~~~~
+
+A reset on either side empties the FIFO on both sides through a flush
+handshake. ``wr_active_o`` and ``rd_active_o`` are high while their side is
+in service. Neither side takes part in a transfer while it is out of
+service (``wr_ready_o`` and ``rd_valid_o`` low).
+
+* The side that is reset goes out of service at once and stays out until
+  the handshake ends.
+* The other side goes out of service a few of its clocks later, when the
+  handshake reaches it. Until then it keeps working: the reader may still
+  read words written before the reset, and the writer's words may still be
+  accepted and are then discarded.
+* The handshake stops the writer, then the reader, and clears both
+  pointers. The read side returns to service first with an empty FIFO, then
+  the write side. Each side gives a one-cycle ``wr_flush_o`` or
+  ``rd_flush_o`` pulse when it returns. These pulses also follow the first
+  reset after power-up.
+* After ``rd_flush_o`` the reader never sees a word written before the write
+  side went out of service, and no word is read twice.
+* The handshake starts once the reset side is out of reset. A reset of
+  either side during the handshake starts it again. In the test (write
+  clock near 360 MHz, read clock between 100 and 500 MHz) both sides were
+  back in service at most 114 ns after the reset ended.
+
+A user that must account for lost words (for example credits for a transmit
+FIFO) treats every word it wrote and did not see consumed before
+``wr_active_o`` fell as lost, and restarts its count at ``wr_flush_o``.
+
+Storage wrappers
+----------------
+
+``mtn_ram_sp`` and ``mtn_ram_1r1w`` are RAMs with one cycle of read
+latency. Read data is valid in the cycle after the read and held until the
+next read. Contents are not reset. In ``mtn_ram_1r1w`` a read and a write of
+the same address in one cycle return the old data, so a user that needs the
+new data forwards it. Arrays of up to 4,096 bits are flops. With
+``MTN_ASAP7_MACROS`` defined, larger arrays are tiled in width and depth
+from the ASAP7 platform macros (``fakeram7_2048x39``, ``fakeram7_256x32``,
+``fakeram7_256x256``, ``fakeram_256x128`` and ``fakeram7_64x256`` for single
+port, ``fakeregfile_128x64``, ``fakeregfile_64x64`` and
+``fakeregfile_32x46`` for 1R1W), choosing the tiling of least area. Without
+the define every array is a behavioral model.
+
+``mtn_sync_fifo`` is a show-ahead FIFO on one clock with ``count_o`` and a
+synchronous ``flush_i``. Up to 4,096 bits it is built from flops. Larger
+FIFOs keep their words in ``mtn_ram_1r1w`` with a two-entry output buffer
+that is refilled ahead of time, which sustains one write and one read every
+cycle. A word written into an empty RAM FIFO is shown two cycles later.
+
+``mtn_clock_gate`` passes each high phase of ``clk_i`` for which ``en_i`` or
+``test_en_i`` was high just before the rising edge. Synthesis replaces it
+with the library's gating cell.
