@@ -153,7 +153,17 @@ module mtn_ram_1r1w #(
   end
 `endif
 
-  `MTN_ASSERT(ReadAddressInRange, re_i |-> (32'(raddr_i) < DEPTH), clk_i, 1'b1)
-  `MTN_ASSERT(WriteAddressInRange, we_i |-> (32'(waddr_i) < DEPTH), clk_i, 1'b1)
+  // The wrapper has no reset, so its checks start after the first two edges,
+  // by which time every user's control flops have seen their reset.
+`ifndef SYNTHESIS
+  logic [1:0] checks_on_q = 2'b00;
+
+  always_ff @(posedge clk_i) begin
+    checks_on_q <= {checks_on_q[0], 1'b1};
+  end
+`endif
+
+  `MTN_ASSERT(ReadAddressInRange, re_i |-> (32'(raddr_i) < DEPTH), clk_i, checks_on_q[1])
+  `MTN_ASSERT(WriteAddressInRange, we_i |-> (32'(waddr_i) < DEPTH), clk_i, checks_on_q[1])
 
 endmodule

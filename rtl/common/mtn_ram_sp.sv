@@ -153,6 +153,16 @@ module mtn_ram_sp #(
   end
 `endif
 
-  `MTN_ASSERT(AddressInRange, en_i |-> (32'(addr_i) < DEPTH), clk_i, 1'b1)
+  // The wrapper has no reset, so its checks start after the first two edges,
+  // by which time every user's control flops have seen their reset.
+`ifndef SYNTHESIS
+  logic [1:0] checks_on_q = 2'b00;
+
+  always_ff @(posedge clk_i) begin
+    checks_on_q <= {checks_on_q[0], 1'b1};
+  end
+`endif
+
+  `MTN_ASSERT(AddressInRange, en_i |-> (32'(addr_i) < DEPTH), clk_i, checks_on_q[1])
 
 endmodule

@@ -24,6 +24,6 @@ module mtn_reset_sync (
   assign rst_no = stage_q[1];
 
   `MTN_ASSERT(ReleaseAfterTwoEdges, $rose(rst_no) |-> $past(stage_q[0]), clk_i, rst_ni)
-  `MTN_ASSERT(OutputLowUnderReset, !rst_ni && $past(!rst_ni) |-> !rst_no, clk_i, 1'b1)
+  `MTN_ASSERT(OutputLowUnderReset, !rst_ni |=> !rst_no || rst_ni, clk_i, 1'b1)
 
 endmodule
