@@ -1,0 +1,1337 @@
+// Port MAC testbench body, shared by the GMII and XGMII tops.
+
+`timescale 1ns / 1ps
+
+module mac_bench #(
+    parameter bit XGMII = 1'b0,
+    parameter string NAME = "tb_mac_gmii"
+);
+  import mtn_pkg::*;
+  import mac_tb_pkg::*;
+
+  localparam realtime CORE_HALF = 1.389ns;
+  localparam realtime LINE_PERIOD = XGMII ? 6.4ns : 8.0ns;
+  localparam int unsigned BYTES_PER_CYCLE = XGMII ? 8 : 1;
+  localparam int unsigned TX_FIFO_DEPTH = 32;
+  localparam int unsigned WATCHDOG_NS = 4_000_000;
+  localparam logic [47:0] SOURCE_MAC = 48'h02_11_22_33_44_55;
+
+  // COUNTER OFFSETS
+  localparam logic [15:0] REG_RX_FRAMES = 16'h100;
+  localparam logic [15:0] REG_RX_OCTETS = 16'h104;
+  localparam logic [15:0] REG_RX_FCS = 16'h10C;
+  localparam logic [15:0] REG_RX_SYMBOL = 16'h110;
+  localparam logic [15:0] REG_RX_RUNT = 16'h114;
+  localparam logic [15:0] REG_RX_OVERSIZE = 16'h118;
+  localparam logic [15:0] REG_RX_ALIGN = 16'h11C;
+  localparam logic [15:0] REG_RX_PAUSE = 16'h120;
+  localparam logic [15:0] REG_RX_NOT_READY = 16'h124;
+  localparam logic [15:0] REG_RX_OVERFLOW = 16'h128;
+  localparam logic [15:0] REG_TX_FRAMES = 16'h180;
+  localparam logic [15:0] REG_TX_OCTETS = 16'h184;
+  localparam logic [15:0] REG_TX_PAUSE = 16'h18C;
+  localparam logic [15:0] REG_TX_UNDERRUN = 16'h190;
+
+  // CLOCKS AND RESETS
+  logic clk = 1'b0;
+  logic rx_clk = 1'b0;
+  logic tx_clk = 1'b0;
+  // Resets start high and fall at once, so that asserting them is an edge
+  logic rst_n = 1'b1;
+  logic rx_rst_n = 1'b1;
+  logic tx_rst_n = 1'b1;
+
+  always #(CORE_HALF) clk = !clk;
+  // The partner's clock runs 100 ppm fast against the local transmit clock
+  always #(LINE_PERIOD / 2 * 0.9999) rx_clk = !rx_clk;
+  always #(LINE_PERIOD / 2) tx_clk = !tx_clk;
+
+  // Master time follows simulation time, so it is the wire time itself
+  time_bcast_t bcast = '0;
+  always @(posedge clk) bcast.now.ns <= 30'($realtime / 1ns);
+
+  function automatic real ts_ns(ts_t stamp);
+    return real'(stamp.ns);
+  endfunction
+
+  // DUT
+  logic                                           core_ready = 1'b0;
+  reg_req_t                                       req = '0;
+  reg_rsp_t                                       rsp;
+  logic       [CELL_W:0]                          buffer_use = '0;
+  logic                                           irq_error;
+  logic       [     1:0]                          rx_valid;
+  lane_word_t [     1:0]                          rx_word;
+  logic       [     1:0]                          rx_ready = 2'b11;
+  logic                                           rx_flush;
+  logic       [     1:0]                          tx_valid = '0;
+  lane_word_t [     1:0]                          tx_word = '0;
+  logic       [     1:0]                          tx_ready;
+  logic       [     1:0][$clog2(TX_FIFO_DEPTH):0] tx_space;
+  logic                                           tx_active;
+  logic                                           tx_flush;
+  logic                                           txrec_valid;
+  tx_record_t                                     txrec;
+  logic                                           txrec_ready = 1'b1;
+  logic       [     7:0]                          gmii_rxd = '0;
+  logic                                           gmii_rx_dv = 1'b0;
+  logic                                           gmii_rx_er = 1'b0;
+  logic       [    63:0]                          xgmii_rxd = {8{8'h07}};
+  logic       [     7:0]                          xgmii_rxc = 8'hFF;
+  logic       [     7:0]                          gmii_txd;
+  logic                                           gmii_tx_en;
+  logic                                           gmii_tx_er;
+  logic       [    63:0]                          xgmii_txd;
+  logic       [     7:0]                          xgmii_txc;
+
+  mtn_port #(
+      .PORT         (port_t'(3)),
+      .XGMII        (XGMII),
+      .TX_FIFO_DEPTH(TX_FIFO_DEPTH)
+  ) dut (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .core_ready_i (core_ready),
+      .reg_req_i    (req),
+      .reg_rsp_o    (rsp),
+      .time_bcast_i (bcast),
+      .buffer_use_i (buffer_use),
+      .irq_error_o  (irq_error),
+      .rx_valid_o   (rx_valid),
+      .rx_word_o    (rx_word),
+      .rx_ready_i   (rx_ready),
+      .rx_flush_o   (rx_flush),
+      .tx_valid_i   (tx_valid),
+      .tx_word_i    (tx_word),
+      .tx_ready_o   (tx_ready),
+      .tx_space_o   (tx_space),
+      .tx_active_o  (tx_active),
+      .tx_flush_o   (tx_flush),
+      .txrec_valid_o(txrec_valid),
+      .txrec_o      (txrec),
+      .txrec_ready_i(txrec_ready),
+      .rx_clk_i     (rx_clk),
+      .rx_rst_ni    (rx_rst_n),
+      .gmii_rxd_i   (gmii_rxd),
+      .gmii_rx_dv_i (gmii_rx_dv),
+      .gmii_rx_er_i (gmii_rx_er),
+      .xgmii_rxd_i  (xgmii_rxd),
+      .xgmii_rxc_i  (xgmii_rxc),
+      .tx_clk_i     (tx_clk),
+      .tx_rst_ni    (tx_rst_n),
+      .gmii_txd_o   (gmii_txd),
+      .gmii_tx_en_o (gmii_tx_en),
+      .gmii_tx_er_o (gmii_tx_er),
+      .xgmii_txd_o  (xgmii_txd),
+      .xgmii_txc_o  (xgmii_txc)
+  );
+
+  // BOOKKEEPING
+  int unsigned errors = 0;
+
+  task automatic fail(input string message);
+    $error("%s", message);
+    errors++;
+  endtask
+
+  initial begin
+    #(WATCHDOG_NS * 1ns);
+    $fatal(1, "%s: watchdog expired", NAME);
+  end
+
+  int unsigned error_interrupts = 0;
+  always @(posedge clk) if (rst_n && irq_error) error_interrupts++;
+
+  // Counter model
+  int unsigned want_rx_frames = 0;
+  longint unsigned want_rx_octets = 0;
+  int unsigned want_rx_fcs = 0;
+  int unsigned want_rx_symbol = 0;
+  int unsigned want_rx_runt = 0;
+  int unsigned want_rx_oversize = 0;
+  int unsigned want_rx_align = 0;
+  int unsigned want_rx_pause = 0;
+  int unsigned want_rx_not_ready = 0;
+  int unsigned want_rx_overflow = 0;
+  int unsigned want_tx_frames = 0;
+  longint unsigned want_tx_octets = 0;
+  int unsigned want_tx_pause = 0;
+  int unsigned want_tx_underrun = 0;
+
+  // REGISTER ACCESS
+  task automatic reg_access(input logic write, input logic [15:0] address, input logic [31:0] data,
+                            output logic [31:0] rdata);
+    @(posedge clk);
+    req.valid <= 1'b1;
+    req.write <= write;
+    req.addr  <= address;
+    req.wdata <= data;
+    req.wstrb <= 4'hF;
+    do @(posedge clk); while (!rsp.ready);
+    rdata = rsp.rdata;
+    if (rsp.error) fail($sformatf("register %h answered with an error", address));
+    req.valid <= 1'b0;
+  endtask
+
+  task automatic reg_write(input logic [15:0] address, input logic [31:0] data);
+    logic [31:0] unused;
+    reg_access(1'b1, address, data, unused);
+  endtask
+
+  task automatic reg_expect(input logic [15:0] address, input logic [31:0] want, input string what);
+    logic [31:0] value;
+    reg_access(1'b0, address, '0, value);
+    if (value !== want)
+      fail($sformatf("%s: register %h reads %h, expected %h", what, address, value, want));
+  endtask
+
+  // RECEIVE PARTNER
+  // Frames are queued as symbols; the driver sends one byte (GMII) or one
+  // column (XGMII) per partner clock. A marked symbol is the first byte after
+  // the SFD, and its sampling edge is the expected timestamp.
+  typedef struct {
+    byte unsigned value;
+    bit control;
+    bit error;  // GMII rx_er with this byte
+    int mark;  // frame number on the first byte after the SFD, else -1
+  } symbol_t;
+
+  symbol_t rx_symbols    [$];
+  realtime mark_time     [int];
+  int      next_mark = 0;
+
+  localparam byte unsigned IDLE_CHAR = 8'h07;
+
+  function automatic symbol_t data_symbol(byte unsigned value);
+    return '{value: value, control: 1'b0, error: 1'b0, mark: -1};
+  endfunction
+
+  function automatic symbol_t control_symbol(byte unsigned value);
+    return '{value: value, control: 1'b1, error: 1'b0, mark: -1};
+  endfunction
+
+  // Gap symbols: GMII idles are control symbols with rx_dv low
+  task automatic queue_gap(int unsigned count);
+    repeat (count) rx_symbols.push_back(control_symbol(IDLE_CHAR));
+  endtask
+
+  // One frame onto the symbol queue, returning its frame number. For XGMII
+  // the start goes on the next lane 0 or 4, or on lane 4 when asked.
+  task automatic queue_frame(input bytes_t frame_bytes, output int mark, input int error_at = -1,
+                             input bit force_lane4 = 0, input bit bad_sfd = 0);
+    mark = next_mark++;
+    if (XGMII) begin
+      if (force_lane4) begin
+        while (rx_symbols.size() % 8 != 4) rx_symbols.push_back(control_symbol(IDLE_CHAR));
+      end else begin
+        while (rx_symbols.size() % 4 != 0) rx_symbols.push_back(control_symbol(IDLE_CHAR));
+      end
+      rx_symbols.push_back(control_symbol(8'hFB));
+      repeat (6) rx_symbols.push_back(data_symbol(8'h55));
+    end else begin
+      repeat (7) rx_symbols.push_back(data_symbol(8'h55));
+    end
+    rx_symbols.push_back(data_symbol(bad_sfd ? 8'h57 : 8'hD5));
+    foreach (frame_bytes[index]) begin
+      symbol_t item;
+      item = data_symbol(frame_bytes[index]);
+      if (index == 0) item.mark = mark;
+      if (index == error_at) begin
+        if (XGMII) item = control_symbol(8'hFE);
+        else item.error = 1'b1;
+      end
+      rx_symbols.push_back(item);
+    end
+    if (XGMII) rx_symbols.push_back(control_symbol(8'hFD));
+  endtask
+
+  always @(posedge rx_clk) begin
+    if (XGMII) begin
+      logic [63:0] data;
+      logic [ 7:0] control;
+      data = {8{8'h07}};
+      control = 8'hFF;
+      if (rx_symbols.size() > 0) begin
+        for (int lane = 0; lane < 8; lane++) begin
+          if (rx_symbols.size() > 0) begin
+            symbol_t item;
+            item = rx_symbols.pop_front();
+            data[8*lane+:8] = item.value;
+            control[lane] = item.control;
+            if (item.mark >= 0) mark_time[item.mark] = $realtime + LINE_PERIOD;
+          end
+        end
+      end
+      xgmii_rxd <= data;
+      xgmii_rxc <= control;
+    end else begin
+      if (rx_symbols.size() > 0) begin
+        symbol_t item;
+        item = rx_symbols.pop_front();
+        gmii_rxd   <= item.value;
+        gmii_rx_dv <= !item.control;
+        gmii_rx_er <= item.error;
+        if (item.mark >= 0) mark_time[item.mark] = $realtime + LINE_PERIOD;
+      end else begin
+        gmii_rxd   <= 8'h00;
+        gmii_rx_dv <= 1'b0;
+        gmii_rx_er <= 1'b0;
+      end
+    end
+  end
+
+  task automatic wait_rx_sent();
+    while (rx_symbols.size() > 0) @(posedge rx_clk);
+    repeat (4) @(posedge rx_clk);
+  endtask
+
+  // Expected deliveries to the core
+  typedef struct {
+    bytes_t data;
+    bit error;
+    int mark;
+  } delivery_t;
+
+  delivery_t rx_expected[$];
+
+  // One frame sent by the partner, with its expected effect
+  typedef enum {
+    SEND_GOOD,
+    SEND_BAD_FCS,
+    SEND_SYMBOL_ERROR,
+    SEND_RUNT,
+    SEND_OVERSIZE,
+    SEND_PAUSE,
+    SEND_NOT_READY,
+    SEND_ALIGN
+  } rx_kind_e;
+
+  int unsigned max_length = 1522;
+
+  task automatic send_rx(bytes_t data, rx_kind_e kind, bit force_lane4 = 0);
+    bytes_t frame_bytes;
+    int     error_at;
+    bit     delivered;
+    int     mark;
+    frame_bytes = with_fcs(data);
+    error_at = -1;
+    if (kind == SEND_BAD_FCS) frame_bytes[frame_bytes.size()-1] ^= 8'h01;
+    if (kind == SEND_SYMBOL_ERROR) error_at = frame_bytes.size() / 2;
+    if (kind == SEND_ALIGN) begin
+      queue_frame(frame_bytes, mark, -1, force_lane4, 1);
+      queue_gap(12);
+      want_rx_align++;
+      return;
+    end
+    queue_frame(frame_bytes, mark, error_at, force_lane4);
+    queue_gap(12);
+
+    // Frames longer than 64 bytes with FCS are streamed before their end is
+    // known, so errors then reach the core as eop_error
+    delivered = (kind == SEND_GOOD) || ((kind == SEND_BAD_FCS || kind == SEND_SYMBOL_ERROR
+                                        || kind == SEND_OVERSIZE) && frame_bytes.size() > 64);
+    if (delivered) rx_expected.push_back('{data: data, error: (kind != SEND_GOOD), mark: mark});
+    unique case (kind)
+      SEND_GOOD: begin
+        want_rx_frames++;
+        want_rx_octets += frame_bytes.size();
+      end
+      SEND_PAUSE: begin
+        want_rx_frames++;
+        want_rx_octets += frame_bytes.size();
+        want_rx_pause++;
+      end
+      SEND_BAD_FCS: want_rx_fcs++;
+      SEND_SYMBOL_ERROR: want_rx_symbol++;
+      SEND_RUNT: want_rx_runt++;
+      SEND_OVERSIZE: want_rx_oversize++;
+      SEND_NOT_READY: want_rx_not_ready++;
+      default: ;
+    endcase
+  endtask
+
+  // CORE SIDE OF THE RX LANES
+  bytes_t      rx_partial;
+  bit          rx_in_frame = 0;
+  ts_t         rx_ts;
+  int unsigned rx_delivered = 0;
+  bit          rx_random_ready = 0;
+  bit          rx_hold = 0;  // core reads nothing
+  bit          rx_loose = 0;  // deliveries are collected, not matched in order
+  bytes_t      rx_loose_good                                                   [$];
+  int unsigned rx_loose_errors = 0;
+
+  always @(posedge clk) begin
+    rx_ready[0] <= !rx_hold && (rx_random_ready ? 1'($urandom_range(0, 3) != 0) : 1'b1);
+    rx_ready[1] <= 1'b1;
+    if (rx_flush) begin
+      rx_in_frame = 0;
+      rx_partial.delete();
+    end
+    if (rx_valid[1] && rx_ready[1]) fail("preemptable rx lane carried a word");
+    if (rx_valid[0] && rx_ready[0]) begin
+      lane_word_t word;
+      word = rx_word[0];
+      if (word.sof) begin
+        if (rx_in_frame) fail("sof inside a frame");
+        rx_in_frame = 1;
+        rx_partial.delete();
+        rx_ts = ts_t'(word.side[$bits(ts_t)-1:0]);
+        if (word.eof) fail("sof and eof in one word");
+      end else if (!rx_in_frame) begin
+        fail("word outside a frame");
+      end
+      for (int index = 0; index < 16; index++) begin
+        if (!word.eof || index <= word.last_bytes) rx_partial.push_back(word.data[8*index+:8]);
+      end
+      if (word.eof && rx_in_frame) begin
+        rx_status_t status;
+        delivery_t  want;
+        status = rx_status_t'(word.side[$bits(rx_status_t)-1:0]);
+        rx_in_frame = 0;
+        rx_delivered++;
+        if (rx_loose) begin
+          if (status.eop_error) rx_loose_errors++;
+          else rx_loose_good.push_back(rx_partial);
+        end else if (rx_expected.size() == 0) begin
+          fail("frame delivered that was not expected");
+        end else begin
+          want = rx_expected.pop_front();
+          if (status.eop_error !== want.error) begin
+            fail($sformatf(
+                 "rx eop_error %0b, expected %0b (length %0d)",
+                 status.eop_error,
+                 want.error,
+                 want.data.size()
+                 ));
+          end else if (!want.error) begin
+            if (status.length != want.data.size()) begin
+              fail($sformatf("rx length %0d, expected %0d", status.length, want.data.size()));
+            end
+            if (rx_partial != want.data)
+              fail($sformatf("rx data differs, length %0d", want.data.size()));
+            if (!mark_time.exists(want.mark)) fail("no wire time for a timestamp");
+            else if (ts_ns(
+                    rx_ts
+                ) < mark_time[want.mark] / 1ns - LINE_PERIOD / 1ns || ts_ns(
+                    rx_ts
+                ) > mark_time[want.mark] / 1ns + LINE_PERIOD / 1ns) begin
+              fail($sformatf(
+                   "rx timestamp %0.1f ns, wire time %0.1f ns",
+                   ts_ns(
+                       rx_ts
+                   ),
+                   mark_time[want.mark] / 1ns
+                   ));
+            end
+          end
+        end
+      end
+    end
+  end
+
+  task automatic wait_rx_drained();
+    wait_rx_sent();
+    repeat (60) @(posedge clk);
+    if (rx_expected.size() != 0)
+      fail($sformatf("%0d rx frames never delivered", rx_expected.size()));
+    rx_expected.delete();
+  endtask
+
+  // TX LANES FROM THE CORE
+  lane_word_t tx_queue[2][$];
+  typedef struct {
+    bytes_t frame_bytes;  // expected bytes after the SFD, FCS included
+    bit preempt;
+  } tx_expect_t;
+  tx_expect_t tx_expected[$];
+  bit tx_feed_enable = 1;
+
+  task automatic send_tx(bytes_t data, tx_edit_t edit, bit preempt = 0, bit expect_wire = 1);
+    int unsigned words;
+    edit.length = LEN_W'(data.size());
+    words = (data.size() + 15) / 16;
+    for (int word_index = 0; word_index < words; word_index++) begin
+      lane_word_t word;
+      word = '0;
+      word.sof = (word_index == 0);
+      word.eof = (word_index == words - 1);
+      word.last_bytes = 4'(data.size() - 1);
+      for (int index = 0; index < 16; index++) begin
+        if (16 * word_index + index < data.size())
+          word.data[8*index+:8] = data[16*word_index+index];
+      end
+      if (word.sof) word.side = 64'(edit);
+      tx_queue[preempt].push_back(word);
+    end
+    if (expect_wire) begin
+      tx_expected.push_back('{frame_bytes: with_fcs(pad60(edit_frame(data, edit))),
+                            preempt: preempt});
+    end
+  endtask
+
+  always @(posedge clk) begin
+    for (int lane = 0; lane < 2; lane++) begin
+      if (tx_valid[lane] && tx_ready[lane]) void'(tx_queue[lane].pop_front());
+    end
+    for (int lane = 0; lane < 2; lane++) begin
+      // The queue head is popped above for a word accepted in this cycle
+      tx_valid[lane] <= tx_feed_enable && tx_queue[lane].size() > 0;
+      if (tx_queue[lane].size() > 0) tx_word[lane] <= tx_queue[lane][0];
+    end
+  end
+
+  // TRANSMIT MONITOR
+  typedef struct {
+    bytes_t      frame_bytes;
+    bit          error;
+    realtime     first_byte_time;
+    realtime     start_time;
+    realtime     end_time;
+    int unsigned gap_before;       // bytes since the previous frame
+  } seen_t;
+
+  seen_t       tx_seen               [$];
+  bytes_t      tx_collect;
+  bit          tx_collecting = 0;
+  bit          tx_error_seen = 0;
+  realtime     tx_first_time;
+  realtime     tx_start_time;
+  int unsigned tx_idle_bytes = 0;
+  int unsigned tx_preamble = 0;
+  bit          tx_ignore_partial = 0;
+
+  int unsigned remote_fault_sets = 0;
+
+  // Data lanes 1..3 of a remote fault ordered set
+  function automatic bit fault_lanes_ok(int lane, byte unsigned value);
+    return (lane % 4 == 3) ? (value == 8'h02) : (value == 8'h00);
+  endfunction
+
+  task automatic finish_seen(realtime end_time);
+    tx_seen.push_back('{frame_bytes: tx_collect, error: tx_error_seen,
+                      first_byte_time: tx_first_time, start_time: tx_start_time,
+                      end_time: end_time, gap_before: tx_idle_bytes});
+    tx_collecting = 0;
+    tx_idle_bytes = 0;
+  endtask
+
+  always @(posedge tx_clk) begin
+    if (!tx_rst_n) begin
+      tx_collecting = 0;
+    end else if (!XGMII) begin
+      if (gmii_tx_en) begin
+        if (!tx_collecting) begin
+          tx_collecting = 1;
+          tx_collect.delete();
+          tx_error_seen = 0;
+          tx_preamble   = 0;
+          tx_start_time = $realtime - LINE_PERIOD;
+        end
+        if (gmii_tx_er) tx_error_seen = 1;
+        if (tx_preamble < 8) begin
+          if ((tx_preamble < 7 && gmii_txd != 8'h55) || (tx_preamble == 7 && gmii_txd != 8'hD5)) begin
+            fail("bad preamble or SFD on GMII transmit");
+          end
+          tx_preamble++;
+        end else begin
+          if (tx_collect.size() == 0) tx_first_time = $realtime - LINE_PERIOD;
+          tx_collect.push_back(gmii_txd);
+        end
+      end else begin
+        if (gmii_tx_er) fail("tx_er outside a frame");
+        if (tx_collecting) finish_seen($realtime - LINE_PERIOD);
+        tx_idle_bytes++;
+      end
+    end else begin
+      for (int lane = 0; lane < 8; lane++) begin
+        byte unsigned value;
+        bit control;
+        value   = xgmii_txd[8*lane+:8];
+        control = xgmii_txc[lane];
+        if (!tx_collecting) begin
+          if (control && value == 8'hFB) begin
+            if (lane != 0 && lane != 4) fail("start not on lane 0 or 4");
+            tx_collecting = 1;
+            tx_collect.delete();
+            tx_error_seen = 0;
+            tx_preamble   = 1;
+            tx_start_time = $realtime - LINE_PERIOD;
+          end else if (control && value == 8'h9C && lane % 4 == 0) begin
+            remote_fault_sets++;
+            tx_idle_bytes++;
+          end else begin
+            if (!(control && value == 8'h07) && !(lane % 4 != 0 && !control && fault_lanes_ok(
+                    lane, value
+                ))) begin
+              fail("unexpected character between frames");
+            end
+            tx_idle_bytes++;
+          end
+        end else if (tx_preamble < 8) begin
+          if (control || (tx_preamble < 7 && value != 8'h55) || (tx_preamble == 7 && value != 8'hD5)) begin
+            fail("bad preamble or SFD on XGMII transmit");
+          end
+          tx_preamble++;
+        end else if (control && value == 8'hFE) begin
+          tx_error_seen = 1;
+        end else if (control && value == 8'hFD) begin
+          finish_seen($realtime - LINE_PERIOD);
+          tx_idle_bytes = 1;
+        end else if (control) begin
+          fail("unexpected control character in a frame");
+        end else begin
+          if (tx_collect.size() == 0) tx_first_time = $realtime - LINE_PERIOD;
+          tx_collect.push_back(value);
+        end
+      end
+    end
+  end
+
+  // Records returned to the core
+  tx_record_t records[$];
+  always @(posedge clk) if (txrec_valid && txrec_ready) records.push_back(txrec);
+
+  // Compare every seen data frame with the next expected one, PAUSE frames
+  // go to their own list
+  bytes_t pause_seen[$];
+  realtime pause_seen_time[$];
+  int unsigned tx_checked = 0;
+
+  task automatic check_tx(bit check_gap);
+    while (tx_seen.size() > 0) begin
+      seen_t seen;
+      seen = tx_seen.pop_front();
+      if (seen.frame_bytes.size() >= 14 && seen.frame_bytes[0] == 8'h01 && seen.frame_bytes[1] == 8'h80
+          && seen.frame_bytes[12] == 8'h88 && seen.frame_bytes[13] == 8'h08) begin
+        pause_seen.push_back(seen.frame_bytes);
+        pause_seen_time.push_back(seen.start_time);
+        if (!fcs_ok(seen.frame_bytes)) fail("PAUSE frame with a bad FCS");
+        continue;
+      end
+      if (tx_ignore_partial) begin
+        tx_ignore_partial = 0;
+        continue;
+      end
+      if (tx_expected.size() == 0) begin
+        fail("frame transmitted that was not expected");
+        continue;
+      end
+      begin
+        tx_expect_t want;
+        want = tx_expected.pop_front();
+        tx_checked++;
+        if (seen.error) fail("transmitted frame carries an error");
+        if (seen.frame_bytes != want.frame_bytes) begin
+          fail($sformatf(
+               "transmitted frame differs: %0d bytes, expected %0d",
+               seen.frame_bytes.size(),
+               want.frame_bytes.size()
+               ));
+        end
+        if (!fcs_ok(seen.frame_bytes)) fail("transmitted FCS is wrong");
+        if (check_gap && tx_checked > 1) begin
+          if (!XGMII && seen.gap_before < 12) fail($sformatf("gap of %0d bytes", seen.gap_before));
+          if (XGMII && (seen.gap_before < 9 || seen.gap_before > 15)) begin
+            fail($sformatf("gap of %0d bytes", seen.gap_before));
+          end
+        end
+        // The record crosses to the core a few cycles after the frame ends
+        for (int wait_cycles = 0; wait_cycles < 40 && records.size() == 0; wait_cycles++) begin
+          @(posedge clk);
+        end
+        if (records.size() == 0) fail("no tx record for a transmitted copy");
+        else begin
+          tx_record_t record;
+          record = records.pop_front();
+          if (!record.sent || record.preempt != want.preempt) fail("tx record fields wrong");
+          if (ts_ns(
+                  record.egress_ts
+              ) < seen.first_byte_time / 1ns - LINE_PERIOD / 1ns || ts_ns(
+                  record.egress_ts
+              ) > seen.first_byte_time / 1ns + LINE_PERIOD / 1ns) begin
+            fail($sformatf(
+                 "egress timestamp %0.1f ns, wire %0.1f ns",
+                 ts_ns(
+                     record.egress_ts
+                 ),
+                 seen.first_byte_time / 1ns
+                 ));
+          end
+        end
+        want_tx_frames++;
+        want_tx_octets += seen.frame_bytes.size();
+      end
+    end
+  endtask
+
+  task automatic wait_tx_done();
+    int unsigned quiet;
+    quiet = 0;
+    while (quiet < 400) begin
+      @(posedge tx_clk);
+      if (tx_queue[0].size() == 0 && tx_queue[1].size() == 0 && !tx_collecting) quiet++;
+      else quiet = 0;
+    end
+    repeat (20) @(posedge clk);
+    check_tx(1'b0);
+    if (tx_expected.size() != 0) fail($sformatf("%0d tx frames never sent", tx_expected.size()));
+    tx_expected.delete();
+  endtask
+
+  // COUNTER CHECK
+  task automatic check_counters(input string where);
+    logic [31:0] low;
+    repeat (100) @(posedge clk);
+    reg_expect(REG_RX_FRAMES, want_rx_frames, {where, " rx frames"});
+    reg_access(1'b0, REG_RX_OCTETS, '0, low);
+    if (low != want_rx_octets[31:0])
+      fail($sformatf("%s rx octets %0d, expected %0d", where, low, want_rx_octets));
+    reg_expect(REG_RX_OCTETS + 16'h4, want_rx_octets[63:32], {where, " rx octets high"});
+    reg_expect(REG_RX_FCS, want_rx_fcs, {where, " rx FCS errors"});
+    reg_expect(REG_RX_SYMBOL, want_rx_symbol, {where, " rx symbol errors"});
+    reg_expect(REG_RX_RUNT, want_rx_runt, {where, " rx runts"});
+    reg_expect(REG_RX_OVERSIZE, want_rx_oversize, {where, " rx oversize"});
+    reg_expect(REG_RX_ALIGN, want_rx_align, {where, " rx alignment"});
+    reg_expect(REG_RX_PAUSE, want_rx_pause, {where, " rx pause"});
+    reg_expect(REG_RX_NOT_READY, want_rx_not_ready, {where, " rx not ready"});
+    reg_expect(REG_RX_OVERFLOW, want_rx_overflow, {where, " rx overflow"});
+    reg_expect(REG_TX_FRAMES, want_tx_frames + want_tx_pause, {where, " tx frames"});
+    reg_access(1'b0, REG_TX_OCTETS, '0, low);
+    if (low != want_tx_octets[31:0])
+      fail($sformatf("%s tx octets %0d, expected %0d", where, low, want_tx_octets));
+    reg_expect(REG_TX_PAUSE, want_tx_pause, {where, " tx pause"});
+    reg_expect(REG_TX_UNDERRUN, want_tx_underrun, {where, " tx underruns"});
+  endtask
+
+  // SCENARIOS
+  tx_edit_t keep_edit;
+
+  task automatic reset_all();
+    #0.5ns;
+    rst_n = 1'b0;
+    rx_rst_n = 1'b0;
+    tx_rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    @(posedge rx_clk) rx_rst_n <= 1'b1;
+    @(posedge tx_clk) tx_rst_n <= 1'b1;
+    @(posedge clk) rst_n <= 1'b1;
+  endtask
+
+  task automatic scenario_registers();
+    // Access in the first cycle after reset, then the reset values
+    reg_expect(16'h000, 32'h0, "control reset value");
+    reg_expect(16'h004, 32'd1522, "max length reset value");
+    reg_expect(16'h008, 32'hFFFF, "quanta reset value");
+    reg_expect(16'h00C, 32'h1FFF, "xoff threshold reset value");
+    reg_expect(16'h010, 32'h0, "xon threshold reset value");
+    reg_write(16'h014, SOURCE_MAC[31:0]);
+    reg_write(16'h018, 32'(SOURCE_MAC[47:32]));
+    reg_expect(16'h014, SOURCE_MAC[31:0], "source address low");
+    reg_expect(16'h018, 32'(SOURCE_MAC[47:32]), "source address high");
+    begin
+      logic [31:0] value;
+      req.valid <= 1'b0;
+      @(posedge clk);
+      req.valid <= 1'b1;
+      req.write <= 1'b0;
+      req.addr  <= 16'h040;
+      do @(posedge clk); while (!rsp.ready);
+      if (!rsp.error) fail("unmapped port register answered without error");
+      req.valid <= 1'b0;
+      value = rsp.rdata;
+    end
+  endtask
+
+  task automatic scenario_rx_good();
+    // Every length from 60 to 100 bytes meets every end position in a word
+    for (int length = 60; length <= 100; length++) send_rx(make_frame(length, 16'h0800), SEND_GOOD);
+    for (int index = 0; index < 12; index++) begin
+      send_rx(make_frame($urandom_range(60, 300), 16'h0800), SEND_GOOD);
+    end
+    send_rx(make_frame(1518, 16'h8100), SEND_GOOD);
+    send_rx(make_frame(60, 16'h0800), SEND_GOOD);
+    wait_rx_drained();
+  endtask
+
+  task automatic scenario_rx_errors();
+    send_rx(make_frame(200, 16'h0800), SEND_BAD_FCS);
+    send_rx(make_frame(60, 16'h0800), SEND_BAD_FCS);
+    send_rx(make_frame(300, 16'h0800), SEND_SYMBOL_ERROR);
+    send_rx(make_frame(59, 16'h0800), SEND_RUNT);
+    send_rx(make_frame(20, 16'h0800), SEND_RUNT);
+    send_rx(make_frame(1600, 16'h0800), SEND_OVERSIZE);
+    send_rx(make_frame(100, 16'h0800), SEND_ALIGN);
+    queue_gap(12);
+    send_rx(make_frame(100, 16'h0800), SEND_GOOD);
+    wait_rx_drained();
+    check_counters("after rx errors");
+  endtask
+
+  task automatic scenario_rx_back_to_back();
+    // Minimum frames at line rate with the minimum gap, core reading at random
+    rx_random_ready = 1;
+    for (int index = 0; index < 40; index++) begin
+      bytes_t data;
+      int     mark;
+      data = make_frame(60, 16'h0800);
+      queue_frame(with_fcs(data), mark);
+      queue_gap(XGMII ? 5 : 12);
+      rx_expected.push_back('{data: data, error: 1'b0, mark: mark});
+      want_rx_frames++;
+      want_rx_octets += 64;
+    end
+    wait_rx_drained();
+    // Mixed sizes at the minimum gap
+    for (int index = 0; index < 20; index++) begin
+      bytes_t data;
+      int     mark;
+      data = make_frame($urandom_range(60, 1518), 16'h0800);
+      queue_frame(with_fcs(data), mark);
+      queue_gap(XGMII ? 5 : 12);
+      rx_expected.push_back('{data: data, error: 1'b0, mark: mark});
+      want_rx_frames++;
+      want_rx_octets += data.size() + 4;
+    end
+    wait_rx_drained();
+    rx_random_ready = 0;
+  endtask
+
+  task automatic scenario_xgmii_lanes();
+    // Start on lane 4, and every terminate lane from both start lanes
+    for (int start4 = 0; start4 < 2; start4++) begin
+      for (int extra = 0; extra < 8; extra++) begin
+        send_rx(make_frame(60 + extra, 16'h0800), SEND_GOOD, bit'(start4));
+      end
+    end
+    wait_rx_drained();
+  endtask
+
+  task automatic scenario_tx_basic();
+    keep_edit = '0;
+    for (int index = 0; index < 10; index++)
+      send_tx(make_frame($urandom_range(60, 400), 16'h0800), keep_edit);
+    send_tx(make_frame(1518, 16'h0800), keep_edit);
+    send_tx(make_frame(100, 16'h0800), keep_edit, 1'b1);
+    wait_tx_done();
+  endtask
+
+  // Frames of the given sizes back to back; the starts must be spaced by
+  // the line rate with the 12-byte average gap, within one column
+  task automatic tx_run(int unsigned sizes[$]);
+    realtime span;
+    real     line_cycles;
+    keep_edit   = '0;
+    tx_checked  = 0;
+    line_cycles = 0.0;
+    foreach (sizes[index]) begin
+      send_tx(make_frame(sizes[index], 16'h0800), keep_edit);
+      if (index < sizes.size() - 1)
+        line_cycles += real'(8 + sizes[index] + 4 + 12) / BYTES_PER_CYCLE;
+    end
+    while (tx_seen.size() < sizes.size()) @(posedge tx_clk);
+    span = tx_seen[sizes.size()-1].start_time - tx_seen[0].start_time;
+    if (span / LINE_PERIOD > line_cycles + 1.0 || span / LINE_PERIOD < line_cycles - 1.0) begin
+      fail($sformatf(
+           "back-to-back frames took %0.1f line cycles, line rate is %0.1f",
+           span / LINE_PERIOD,
+           line_cycles
+           ));
+    end
+    check_tx(1'b1);
+    if (tx_expected.size() != 0) fail("back-to-back frames missing");
+  endtask
+
+  task automatic scenario_tx_back_to_back();
+    int unsigned sizes[$];
+    repeat (40) sizes.push_back(60);
+    tx_run(sizes);
+    sizes.delete();
+    repeat (40) sizes.push_back($urandom_range(60, 75));
+    tx_run(sizes);
+    sizes.delete();
+    repeat (12) sizes.push_back($urandom_range(60, 1518));
+    tx_run(sizes);
+  endtask
+
+  task automatic scenario_rx_overflow();
+    int unsigned sent;
+    logic [31:0] overflow;
+    sent = 6;
+    rx_loose = 1;
+    rx_hold = 1;
+    rx_loose_good.delete();
+    rx_loose_errors = 0;
+    for (int index = 0; index < sent; index++) begin
+      bytes_t data;
+      int     mark;
+      data = make_frame(300, 16'h0800);
+      queue_frame(with_fcs(data), mark);
+      queue_gap(12);
+      want_rx_frames++;
+      want_rx_octets += 304;
+    end
+    wait_rx_sent();
+    repeat (20) @(posedge clk);
+    rx_hold = 0;
+    repeat (200) @(posedge clk);
+    // Every good frame is delivered whole or counted as a lane overflow, and
+    // a cut frame is both delivered with eop_error and counted
+    repeat (100) @(posedge clk);
+    reg_access(1'b0, REG_RX_OVERFLOW, '0, overflow);
+    if (overflow == 0) fail("no lane overflow with the core stalled");
+    if (rx_loose_good.size() + overflow - want_rx_overflow != sent) begin
+      fail($sformatf(
+           "%0d whole and %0d overflows for %0d frames",
+           rx_loose_good.size(),
+           overflow - want_rx_overflow,
+           sent
+           ));
+    end
+    if (rx_loose_errors > overflow - want_rx_overflow) fail("cut frames not counted as overflow");
+    foreach (rx_loose_good[index])
+      if (rx_loose_good[index].size() != 300) fail("overflow left a short frame");
+    want_rx_overflow = overflow;
+    rx_loose = 0;
+    // Traffic resumes
+    send_rx(make_frame(90, 16'h0800), SEND_GOOD);
+    wait_rx_drained();
+  endtask
+
+  task automatic scenario_idle_errors();
+    symbol_t item;
+    queue_gap(4);
+    if (XGMII) begin
+      while (rx_symbols.size() % 8 != 0) rx_symbols.push_back(control_symbol(IDLE_CHAR));
+      rx_symbols.push_back(control_symbol(8'hFE));
+      queue_gap(15);
+      // A start on lane 2 is an alignment error and its frame is ignored
+      while (rx_symbols.size() % 8 != 2) rx_symbols.push_back(control_symbol(IDLE_CHAR));
+      rx_symbols.push_back(control_symbol(8'hFB));
+      repeat (6) rx_symbols.push_back(data_symbol(8'h55));
+      rx_symbols.push_back(data_symbol(8'hD5));
+      repeat (70) rx_symbols.push_back(data_symbol(8'h11));
+      rx_symbols.push_back(control_symbol(8'hFD));
+      queue_gap(12);
+      want_rx_align++;
+    end else begin
+      // False carrier
+      item = control_symbol(8'h0E);
+      item.error = 1'b1;
+      rx_symbols.push_back(item);
+      queue_gap(12);
+    end
+    want_rx_symbol++;
+    send_rx(make_frame(70, 16'h0800), SEND_GOOD);
+    wait_rx_drained();
+    check_counters("after idle errors");
+  endtask
+
+  // Local fault from the partner: remote fault goes back and frames wait
+  task automatic scenario_link_fault();
+    logic [31:0] status;
+    remote_fault_sets = 0;
+    for (int column = 0; column < 60; column++) begin
+      rx_symbols.push_back(control_symbol(8'h9C));
+      rx_symbols.push_back(data_symbol(8'h00));
+      rx_symbols.push_back(data_symbol(8'h00));
+      rx_symbols.push_back(data_symbol(8'h01));
+      repeat (4) rx_symbols.push_back(control_symbol(IDLE_CHAR));
+    end
+    repeat (20) @(posedge rx_clk);
+    keep_edit = '0;
+    send_tx(make_frame(100, 16'h0800), keep_edit);
+    repeat (10) @(posedge clk);
+    reg_access(1'b0, 16'h01C, '0, status);
+    if (!status[1]) fail("local fault not shown in the status register");
+    wait_rx_sent();
+    if (tx_seen.size() != 0) fail("frame sent while a local fault was received");
+    if (remote_fault_sets == 0) fail("no remote fault sent back");
+    wait_tx_done();
+    reg_access(1'b0, 16'h01C, '0, status);
+    if (status[1]) fail("local fault still shown after it cleared");
+
+    // Remote fault from the partner: idle goes back and frames wait
+    remote_fault_sets = 0;
+    for (int column = 0; column < 60; column++) begin
+      rx_symbols.push_back(control_symbol(8'h9C));
+      rx_symbols.push_back(data_symbol(8'h00));
+      rx_symbols.push_back(data_symbol(8'h00));
+      rx_symbols.push_back(data_symbol(8'h02));
+      repeat (4) rx_symbols.push_back(control_symbol(IDLE_CHAR));
+    end
+    repeat (20) @(posedge rx_clk);
+    send_tx(make_frame(100, 16'h0800), keep_edit);
+    repeat (10) @(posedge clk);
+    reg_access(1'b0, 16'h01C, '0, status);
+    if (!status[2]) fail("remote fault not shown in the status register");
+    wait_rx_sent();
+    if (tx_seen.size() != 0) fail("frame sent while a remote fault was received");
+    if (remote_fault_sets != 0) fail("remote fault answered with fault ordered sets");
+    wait_tx_done();
+  endtask
+
+  task automatic scenario_max_length();
+    // A shorter limit cuts a longer frame; the limit itself is still good
+    reg_write(16'h004, 200);
+    repeat (60) @(posedge clk);
+    send_rx(make_frame(196, 16'h0800), SEND_GOOD);
+    send_rx(make_frame(197, 16'h0800), SEND_OVERSIZE);
+    wait_rx_drained();
+    reg_write(16'h004, 1522);
+    repeat (60) @(posedge clk);
+    check_counters("after length limit");
+  endtask
+
+  task automatic scenario_counter_clear();
+    logic [31:0] value;
+    reg_write(16'h020, 32'h1);
+    for (logic [15:0] address = 16'h100; address <= 16'h128; address += 16'h4) begin
+      reg_access(1'b0, address, '0, value);
+      if (value != 0) fail($sformatf("counter %h reads %0d after a clear", address, value));
+    end
+    for (logic [15:0] address = 16'h180; address <= 16'h190; address += 16'h4) begin
+      reg_access(1'b0, address, '0, value);
+      if (value != 0) fail($sformatf("counter %h reads %0d after a clear", address, value));
+    end
+  endtask
+
+  task automatic scenario_tag_edits();
+    bytes_t bases[3];
+    bases[0] = make_frame(80, 16'h0800);
+    bases[1] = insert_bytes(make_frame(80, 16'h0800), 12, '{8'h81, 8'h00, 8'h20, 8'h05});
+    bases[2] = insert_bytes(
+        insert_bytes(
+            make_frame(80, 16'h0800), 12, '{8'hF1, 8'hC1, 8'h00, 8'h00, 8'h12, 8'h34}
+        ),
+        12,
+        '{8'h88, 8'hA8, 8'h40, 8'h07}
+    );
+    for (int base = 0; base < 3; base++) begin
+      for (int vlan = 0; vlan < 4; vlan++) begin
+        for (int rtag = 0; rtag < 3; rtag++) begin
+          tx_edit_t edit;
+          edit = '0;
+          edit.vlan_op = vlan_op_e'(vlan);
+          edit.rtag_op = rtag_op_e'(rtag);
+          edit.vid = 12'($urandom);
+          edit.pcp = 3'($urandom);
+          edit.dei = 1'($urandom);
+          edit.rtag_seq = 16'($urandom);
+          send_tx(bases[base], edit);
+        end
+      end
+    end
+    // A 60-byte frame that loses its tag is padded again
+    begin
+      tx_edit_t edit;
+      edit = '0;
+      edit.vlan_op = VLAN_STRIP;
+      send_tx(insert_bytes(make_frame(56, 16'h0800), 12, '{8'h81, 8'h00, 8'h00, 8'h09}), edit);
+    end
+    wait_tx_done();
+  endtask
+
+  task automatic scenario_pause_rx();
+    realtime pause_end;
+    realtime first_after;
+    int unsigned quanta;
+    quanta = XGMII ? 400 : 60;
+    reg_write(16'h000, 32'h1);
+    repeat (40) @(posedge clk);
+    send_rx(pause_frame(48'h02_AA_BB_CC_DD_EE, 16'(quanta)), SEND_PAUSE);
+    wait_rx_sent();
+    pause_end = $realtime;
+    keep_edit = '0;
+    for (int index = 0; index < 3; index++) send_tx(make_frame(100, 16'h0800), keep_edit);
+    while (tx_seen.size() < 3) @(posedge tx_clk);
+    first_after = tx_seen[0].start_time;
+    // The pause counts from the end of the PAUSE frame, plus the crossing
+    if (first_after - pause_end < quanta * 512 * 1ns / (XGMII ? 10 : 1) - 200ns) begin
+      fail($sformatf(
+           "transmit resumed %0.1f ns after PAUSE, pause time is %0.1f ns",
+           (first_after - pause_end) / 1ns,
+           quanta * 512.0 / (XGMII ? 10 : 1)
+           ));
+    end
+    if (first_after - pause_end > quanta * 512 * 1ns / (XGMII ? 10 : 1) + 400ns) begin
+      fail($sformatf("transmit resumed only %0.1f ns after PAUSE", (first_after - pause_end) / 1ns
+           ));
+    end
+    check_tx(1'b0);
+
+    // XON releases a pause at once
+    send_rx(pause_frame(48'h02_AA_BB_CC_DD_EE, 16'hFFFF), SEND_PAUSE);
+    wait_rx_sent();
+    send_tx(make_frame(100, 16'h0800), keep_edit);
+    repeat (500) @(posedge tx_clk);
+    if (tx_seen.size() != 0) fail("frame sent during a long pause");
+    send_rx(pause_frame(48'h02_AA_BB_CC_DD_EE, 16'h0000), SEND_PAUSE);
+    wait_tx_done();
+    reg_write(16'h000, 32'h0);
+  endtask
+
+  task automatic scenario_pause_tx();
+    int unsigned quanta;
+    realtime first_time;
+    quanta = 40;
+    reg_write(16'h008, quanta);
+    reg_write(16'h00C, 100);
+    reg_write(16'h010, 50);
+    reg_write(16'h000, 32'h2);
+    pause_seen.delete();
+    pause_seen_time.delete();
+    buffer_use = 99;
+    repeat (200) @(posedge tx_clk);
+    check_tx(1'b0);
+    if (pause_seen.size() != 0) fail("PAUSE sent below the XOFF threshold");
+    buffer_use = 120;
+    // Hold the level for about two refresh periods
+    repeat (quanta * 512 / (XGMII ? 64 : 8) + 200) @(posedge tx_clk);
+    check_tx(1'b0);
+    if (pause_seen.size() < 2)
+      fail($sformatf("%0d XOFF frames while congested, expected 2 or more", pause_seen.size()));
+    else begin
+      if (pause_seen[0] != with_fcs(pause_frame(SOURCE_MAC, 16'(quanta))))
+        fail("XOFF frame content wrong");
+      if (pause_seen_time[1] - pause_seen_time[0] < (quanta / 2) * 512 * 1ns / (XGMII ? 10 : 1) - 100ns
+          || pause_seen_time[1] - pause_seen_time[0] > (quanta / 2) * 512 * 1ns / (XGMII ? 10 : 1) + 400ns) begin
+        fail($sformatf(
+             "XOFF refreshed after %0.1f ns", (pause_seen_time[1] - pause_seen_time[0]) / 1ns));
+      end
+    end
+    want_tx_pause += pause_seen.size();
+    pause_seen.delete();
+    buffer_use = 60;
+    repeat (100) @(posedge tx_clk);
+    check_tx(1'b0);
+    if (pause_seen.size() != 0) fail("PAUSE sent above the XON threshold");
+    buffer_use = 50;
+    repeat (200) @(posedge tx_clk);
+    check_tx(1'b0);
+    if (pause_seen.size() != 1) fail($sformatf("%0d XON frames, expected 1", pause_seen.size()));
+    else if (pause_seen[0] != with_fcs(pause_frame(SOURCE_MAC, 16'h0)))
+      fail("XON frame content wrong");
+    want_tx_pause += pause_seen.size();
+    want_tx_octets += 64 * want_tx_pause;
+    pause_seen.delete();
+    reg_write(16'h000, 32'h0);
+    buffer_use = 0;
+  endtask
+
+  task automatic scenario_not_ready();
+    core_ready = 1'b0;
+    repeat (20) @(posedge clk);
+    for (int index = 0; index < 3; index++) begin
+      send_rx(make_frame(120, 16'h0800), SEND_NOT_READY);
+    end
+    wait_rx_sent();
+    core_ready = 1'b1;
+    repeat (20) @(posedge clk);
+    send_rx(make_frame(120, 16'h0800), SEND_GOOD);
+    wait_rx_drained();
+    check_counters("after core not ready");
+  endtask
+
+  task automatic scenario_rx_reset();
+    bytes_t data;
+    int unsigned flushes;
+    int mark;
+    // No preamble or SFD value inside, so the tail after the reset is one
+    // alignment error on GMII and ignored on XGMII
+    data = make_frame(600, 16'h0800);
+    foreach (data[index]) if (data[index] == 8'h55 || data[index] == 8'hD5) data[index] = 8'h00;
+    queue_frame(with_fcs(data), mark);
+    queue_gap(12);
+    // Reset the receive side in the middle of the frame
+    repeat (200 / BYTES_PER_CYCLE + 40) @(posedge rx_clk);
+    flushes = 0;
+    fork
+      begin
+        rx_rst_n <= 1'b0;
+        repeat (4) @(posedge rx_clk);
+        rx_rst_n <= 1'b1;
+      end
+      begin
+        repeat (400) begin
+          @(posedge clk);
+          if (rx_flush) flushes++;
+        end
+      end
+    join
+    if (flushes != 1) fail($sformatf("%0d rx flush pulses after an rx reset, expected 1", flushes));
+    wait_rx_sent();
+    if (!XGMII) want_rx_align++;
+    // Settings return to the port after the reset, then traffic resumes
+    repeat (40) @(posedge clk);
+    send_rx(make_frame(200, 16'h0800), SEND_GOOD);
+    send_rx(make_frame(60, 16'h0800), SEND_GOOD);
+    wait_rx_drained();
+  endtask
+
+  task automatic scenario_tx_reset();
+    int unsigned flushes;
+    bit went_inactive;
+    keep_edit = '0;
+    send_tx(make_frame(1500, 16'h0800), keep_edit, 0, 0);
+    send_tx(make_frame(200, 16'h0800), keep_edit, 0, 0);
+    // Reset in the middle of the first frame
+    while (!tx_collecting) @(posedge tx_clk);
+    repeat (300 / BYTES_PER_CYCLE) @(posedge tx_clk);
+    flushes = 0;
+    went_inactive = 0;
+    fork
+      begin
+        @(posedge tx_clk) tx_rst_n <= 1'b0;
+        tx_feed_enable = 0;
+        repeat (4) @(posedge tx_clk);
+        tx_rst_n <= 1'b1;
+      end
+      begin
+        repeat (300) begin
+          @(posedge clk);
+          if (tx_flush) flushes++;
+          if (!tx_active) went_inactive = 1;
+        end
+      end
+    join
+    tx_queue[0].delete();
+    tx_feed_enable = 1;
+    if (flushes != 1) fail($sformatf("%0d tx flush pulses after a tx reset, expected 1", flushes));
+    if (!went_inactive) fail("tx side stayed active through its reset");
+    if (!tx_active) fail("tx side not back in service");
+    tx_seen.delete();
+    if (records.size() != 0) fail("record returned for a copy lost in a tx reset");
+    repeat (40) @(posedge clk);
+    send_tx(make_frame(200, 16'h0800), keep_edit);
+    send_tx(make_frame(64, 16'h0800), keep_edit);
+    wait_tx_done();
+  endtask
+
+  task automatic scenario_underrun();
+    lane_word_t words[$];
+    bytes_t data;
+    keep_edit = '0;
+    data = make_frame(400, 16'h0800);
+    send_tx(data, keep_edit, 0, 0);
+    // Hold back the tail of the copy so the MAC runs dry
+    for (int index = 0; index < 20; index++) words.push_back(tx_queue[0].pop_back());
+    while (!tx_collecting) @(posedge tx_clk);
+    while (tx_collecting) @(posedge tx_clk);
+    while (words.size() > 0) tx_queue[0].push_back(words.pop_back());
+    repeat (200) @(posedge tx_clk);
+    repeat (20) @(posedge clk);
+    if (tx_seen.size() != 1) fail("underrun frame not seen on the wire");
+    else if (!tx_seen[0].error && fcs_ok(tx_seen[0].frame_bytes))
+      fail("underrun frame ended without an error");
+    tx_seen.delete();
+    if (records.size() != 1) fail("no record for the underrun copy");
+    else if (records.pop_front().sent) fail("underrun copy reported as sent");
+    want_tx_underrun++;
+    send_tx(make_frame(100, 16'h0800), keep_edit);
+    wait_tx_done();
+  endtask
+
+  task automatic scenario_core_reset();
+    bytes_t data;
+    int mark;
+    data = make_frame(800, 16'h0800);
+    queue_frame(with_fcs(data), mark);
+    queue_gap(12);
+    repeat (100 / BYTES_PER_CYCLE + 30) @(posedge rx_clk);
+    @(posedge clk) rst_n <= 1'b0;
+    repeat (10) @(posedge clk);
+    rst_n <= 1'b1;
+    // First cycle after reset: a register access
+    reg_expect(16'h004, 32'd1522, "max length after core reset");
+    rx_in_frame = 0;
+    wait_rx_sent();
+    want_rx_frames = 0;
+    want_rx_octets = 0;
+    want_rx_fcs = 0;
+    want_rx_symbol = 0;
+    want_rx_runt = 0;
+    want_rx_oversize = 0;
+    want_rx_align = 0;
+    want_rx_pause = 0;
+    want_rx_not_ready = 1;
+    want_rx_overflow = 0;
+    want_tx_frames = 0;
+    want_tx_octets = 0;
+    want_tx_pause = 0;
+    want_tx_underrun = 0;
+    repeat (100) @(posedge clk);
+    reg_write(16'h014, SOURCE_MAC[31:0]);
+    reg_write(16'h018, 32'(SOURCE_MAC[47:32]));
+    send_rx(make_frame(300, 16'h0800), SEND_GOOD);
+    wait_rx_drained();
+    keep_edit = '0;
+    send_tx(make_frame(300, 16'h0800), keep_edit);
+    wait_tx_done();
+    check_counters("after core reset");
+  endtask
+
+  initial begin
+    bytes_t check_value;
+    check_value = '{8'h31, 8'h32, 8'h33, 8'h34, 8'h35, 8'h36, 8'h37, 8'h38, 8'h39};
+    if (crc32(check_value) != 32'hCBF4_3926) fail("reference CRC misses the standard check value");
+
+    reset_all();
+    scenario_registers();
+    core_ready = 1'b1;
+    repeat (50) @(posedge clk);
+    $display("%s: rx good frames", NAME);
+    scenario_rx_good();
+    if (error_interrupts != 0) fail("error interrupt without an error");
+    $display("%s: rx errors", NAME);
+    scenario_rx_errors();
+    if (error_interrupts == 0) fail("no error interrupt after receive errors");
+    $display("%s: rx back to back", NAME);
+    scenario_rx_back_to_back();
+    if (XGMII) begin
+      $display("%s: start and terminate lanes", NAME);
+      scenario_xgmii_lanes();
+    end
+    $display("%s: idle errors", NAME);
+    scenario_idle_errors();
+    $display("%s: length limit", NAME);
+    scenario_max_length();
+    $display("%s: rx lane overflow", NAME);
+    scenario_rx_overflow();
+    $display("%s: tx frames", NAME);
+    scenario_tx_basic();
+    $display("%s: tx back to back", NAME);
+    scenario_tx_back_to_back();
+    $display("%s: tag edits", NAME);
+    scenario_tag_edits();
+    check_counters("after tag edits");
+    $display("%s: PAUSE received", NAME);
+    scenario_pause_rx();
+    $display("%s: PAUSE sent", NAME);
+    scenario_pause_tx();
+    check_counters("after pause");
+    if (XGMII) begin
+      $display("%s: link fault", NAME);
+      scenario_link_fault();
+    end
+    $display("%s: core not ready", NAME);
+    scenario_not_ready();
+    $display("%s: rx reset", NAME);
+    scenario_rx_reset();
+    $display("%s: tx reset", NAME);
+    scenario_tx_reset();
+    $display("%s: underrun", NAME);
+    scenario_underrun();
+    check_counters("after resets");
+    $display("%s: core reset", NAME);
+    scenario_core_reset();
+
+    $display("%s: counter clear", NAME);
+    scenario_counter_clear();
+
+    if (errors == 0) $display("PASS %s", NAME);
+    else $error("%s: %0d errors", NAME, errors);
+    $finish;
+  end
+
+endmodule

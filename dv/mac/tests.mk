@@ -1,0 +1,7 @@
+# Port tests start the port from a random register state
+SEEDS_tb_mac_gmii := 1 2 3
+SEEDS_tb_mac_xgmii := 1 2 3
+SEEDS_tb_ts_fifo := 1 2
+DUT_tb_mac_gmii := mtn_port
+DUT_tb_mac_xgmii := mtn_port
+DUT_tb_ts_fifo := mtn_ts_fifo

@@ -1,0 +1,81 @@
+// Counter increments gathered in a line domain and carried to the core.
+
+`include "mtn_assert.svh"
+
+module mtn_mac_count_link #(
+    parameter int unsigned EVENTS  = 4,
+    parameter int unsigned STEP_W  = 8,  // saturating increment per transfer
+    parameter int unsigned OCTET_W = 16
+) (
+    input  logic                           line_clk_i,
+    input  logic                           line_rst_ni,
+    input  logic [ EVENTS-1:0]             events_i,
+    input  logic [OCTET_W-1:0]             octets_i,
+    input  logic                           core_clk_i,
+    input  logic                           core_rst_ni,
+    output logic                           step_valid_o,
+    output logic [ EVENTS-1:0][STEP_W-1:0] steps_o,
+    output logic [OCTET_W+3:0]             octets_o
+);
+
+  localparam int unsigned OCTET_SUM_W = OCTET_W + 4;
+
+  // LINE SIDE
+  // Increments accumulate until the crossing is free. A transfer takes the
+  // whole sum and the same cycle starts the next one from this cycle's events.
+  logic [     EVENTS-1:0][STEP_W-1:0] sum_q;
+  logic [     EVENTS-1:0][STEP_W-1:0] sum_d;
+  logic [OCTET_SUM_W-1:0]             octet_sum_q;
+  logic [OCTET_SUM_W-1:0]             octet_sum_d;
+  logic                               send_ready;
+  logic                               send;
+  logic                               pending;
+
+  assign pending = (sum_q != '0) || (octet_sum_q != '0);
+  assign send = pending && send_ready;
+
+  always_comb begin
+    for (int index = 0; index < EVENTS; index++) begin
+      if (send) begin
+        sum_d[index] = STEP_W'(events_i[index]);
+      end else if (sum_q[index] == '1) begin
+        sum_d[index] = sum_q[index];
+      end else begin
+        sum_d[index] = sum_q[index] + STEP_W'(events_i[index]);
+      end
+    end
+    if (send) begin
+      octet_sum_d = OCTET_SUM_W'(octets_i);
+    end else begin
+      octet_sum_d = octet_sum_q + OCTET_SUM_W'(octets_i);
+    end
+  end
+
+  always_ff @(posedge line_clk_i or negedge line_rst_ni) begin
+    if (!line_rst_ni) begin
+      sum_q       <= '0;
+      octet_sum_q <= '0;
+    end else begin
+      sum_q       <= sum_d;
+      octet_sum_q <= octet_sum_d;
+    end
+  end
+
+  // CROSSING
+  mtn_bundle_sync #(
+      .WIDTH(EVENTS * STEP_W + OCTET_SUM_W)
+  ) u_sync (
+      .src_clk_i  (line_clk_i),
+      .src_rst_ni (line_rst_ni),
+      .src_valid_i(pending),
+      .src_data_i ({sum_q, octet_sum_q}),
+      .src_ready_o(send_ready),
+      .dst_clk_i  (core_clk_i),
+      .dst_rst_ni (core_rst_ni),
+      .dst_valid_o(step_valid_o),
+      .dst_data_o ({steps_o, octets_o})
+  );
+
+  `MTN_ASSERT_NEVER(OctetSumWraps, !send && (octet_sum_d < octet_sum_q), line_clk_i, line_rst_ni)
+
+endmodule

@@ -1,0 +1,260 @@
+// Port registers and counters in the core domain.
+
+`include "mtn_assert.svh"
+
+module mtn_mac_counters
+  import mtn_pkg::*;
+  import mtn_mac_pkg::*;
+#(
+    parameter int unsigned STEP_W = 8,
+    parameter int unsigned OCTET_STEP_W = 20
+) (
+    input logic clk_i,
+    // verilator lint_off SYNCASYNCNET
+    // The assertion macros sample the reset in their disable condition.
+    input logic rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    // verilator lint_off UNUSEDSIGNAL
+    // Byte strobes are ignored because every register is written as a word.
+    input reg_req_t reg_req_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output reg_rsp_t reg_rsp_o,
+    input logic [CELL_W:0] buffer_use_i,
+    input logic rx_step_valid_i,
+    input logic [RX_EVENTS-1:0][STEP_W-1:0] rx_steps_i,
+    input logic [OCTET_STEP_W-1:0] rx_octets_i,
+    input logic tx_step_valid_i,
+    input logic [TX_EVENTS-1:0][STEP_W-1:0] tx_steps_i,
+    input logic [OCTET_STEP_W-1:0] tx_octets_i,
+    input logic [4:0] status_i,  // STATUS bits 5..1, synchronized
+    output rx_config_t rx_config_o,
+    output tx_config_t tx_config_o,
+    output logic congested_o,
+    output logic irq_error_o
+);
+
+  // REGISTER MAP
+  localparam logic [11:0] ADDR_CONTROL = 12'h000;
+  localparam logic [11:0] ADDR_MAX_LENGTH = 12'h004;
+  localparam logic [11:0] ADDR_PAUSE_QUANTA = 12'h008;
+  localparam logic [11:0] ADDR_XOFF_THRESHOLD = 12'h00C;
+  localparam logic [11:0] ADDR_XON_THRESHOLD = 12'h010;
+  localparam logic [11:0] ADDR_SOURCE_LOW = 12'h014;
+  localparam logic [11:0] ADDR_SOURCE_HIGH = 12'h018;
+  localparam logic [11:0] ADDR_STATUS = 12'h01C;
+  localparam logic [11:0] ADDR_COUNTER_CLEAR = 12'h020;
+  localparam logic [11:0] ADDR_RX_BASE = 12'h100;  // RX_FRAMES, octets at +4 and +8 follow
+  localparam logic [11:0] ADDR_TX_BASE = 12'h180;
+
+  localparam logic [LEN_W-1:0] DEFAULT_MAX_LENGTH = LEN_W'(1522);
+  localparam logic [LEN_W-1:0] LIMIT_MAX_LENGTH = LEN_W'(MAX_FRAME_BYTES + 4);
+  localparam int unsigned THRESHOLD_W = CELL_W + 1;
+
+  // SETTINGS
+  logic                             pause_rx_enable_q;
+  logic                             pause_tx_enable_q;
+  logic     [      LEN_W-1:0]       max_length_q;
+  logic     [           15:0]       quanta_q;
+  logic     [THRESHOLD_W-1:0]       xoff_threshold_q;
+  logic     [THRESHOLD_W-1:0]       xon_threshold_q;
+  logic     [           47:0]       source_mac_q;
+  logic                             congested_q;
+
+  // COUNTERS
+  // The rx block is RX_FRAMES, RX_OCTETS (two words), then one word per
+  // remaining rx event in the order of rx_event_e. The tx block likewise.
+  logic     [  RX_EVENTS-1:0][31:0] rx_count_q;
+  logic     [  TX_EVENTS-1:0][31:0] tx_count_q;
+  logic     [           63:0]       rx_octets_q;
+  logic     [           63:0]       tx_octets_q;
+  logic     [           31:0]       octets_high_q;  // high word latched by a low-word read
+
+  // ACCESS
+  logic                             accept;
+  logic                             write;
+  logic     [           11:0]       address;
+  logic     [           31:0]       wdata;
+  logic     [           31:0]       rdata;
+  logic                             known;
+  logic                             clear;
+  logic                             latch_rx_high;
+  logic                             latch_tx_high;
+  reg_rsp_t                         rsp_q;
+
+  assign accept  = reg_req_i.valid && !rsp_q.ready;
+  assign write   = reg_req_i.write;
+  assign address = reg_req_i.addr[11:0];
+  assign wdata   = reg_req_i.wdata;
+
+  function automatic logic [11:0] rx_address(int unsigned event_index);
+    // RX_FRAMES at the base, octets in the next two words, then the rest
+    return (event_index == 0) ? ADDR_RX_BASE : ADDR_RX_BASE + 12'(4 * (event_index + 2));
+  endfunction
+
+  function automatic logic [11:0] tx_address(int unsigned event_index);
+    return (event_index == 0) ? ADDR_TX_BASE : ADDR_TX_BASE + 12'(4 * (event_index + 2));
+  endfunction
+
+  always_comb begin
+    rdata         = '0;
+    known         = 1'b1;
+    latch_rx_high = 1'b0;
+    latch_tx_high = 1'b0;
+    unique case (address)
+      ADDR_CONTROL:         rdata = {30'h0, pause_tx_enable_q, pause_rx_enable_q};
+      ADDR_MAX_LENGTH:      rdata = 32'(max_length_q);
+      ADDR_PAUSE_QUANTA:    rdata = 32'(quanta_q);
+      ADDR_XOFF_THRESHOLD:  rdata = 32'(xoff_threshold_q);
+      ADDR_XON_THRESHOLD:   rdata = 32'(xon_threshold_q);
+      ADDR_SOURCE_LOW:      rdata = source_mac_q[31:0];
+      ADDR_SOURCE_HIGH:     rdata = 32'(source_mac_q[47:32]);
+      ADDR_STATUS:          rdata = {26'h0, status_i, congested_q};
+      ADDR_COUNTER_CLEAR:   rdata = '0;
+      ADDR_RX_BASE + 12'h4: begin
+        rdata         = rx_octets_q[31:0];
+        latch_rx_high = !write;
+      end
+      ADDR_RX_BASE + 12'h8: rdata = octets_high_q;
+      ADDR_TX_BASE + 12'h4: begin
+        rdata         = tx_octets_q[31:0];
+        latch_tx_high = !write;
+      end
+      ADDR_TX_BASE + 12'h8: rdata = octets_high_q;
+      default: begin
+        known = 1'b0;
+        for (int index = 0; index < RX_EVENTS; index++) begin
+          if (address == rx_address(index)) begin
+            rdata = rx_count_q[index];
+            known = 1'b1;
+          end
+        end
+        for (int index = 0; index < TX_EVENTS; index++) begin
+          if (address == tx_address(index)) begin
+            rdata = tx_count_q[index];
+            known = 1'b1;
+          end
+        end
+      end
+    endcase
+    if (reg_req_i.addr[15:12] != '0 || address[1:0] != '0) begin
+      known = 1'b0;
+    end
+  end
+
+  assign clear = accept && write && known && (address == ADDR_COUNTER_CLEAR) && wdata[0];
+
+  // Writes to read-only words and reads of the clear word are accepted and
+  // have no effect, so only unmapped addresses answer with an error.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_q             <= '0;
+      pause_rx_enable_q <= 1'b0;
+      pause_tx_enable_q <= 1'b0;
+      max_length_q      <= DEFAULT_MAX_LENGTH;
+      quanta_q          <= 16'hFFFF;
+      xoff_threshold_q  <= '1;
+      xon_threshold_q   <= '0;
+      source_mac_q      <= '0;
+      octets_high_q     <= '0;
+    end else begin
+      rsp_q <= '0;
+      if (accept) begin
+        rsp_q.ready <= 1'b1;
+        rsp_q.error <= !known;
+        rsp_q.rdata <= write ? 32'h0 : rdata;
+        if (latch_rx_high) begin
+          octets_high_q <= rx_octets_q[63:32];
+        end
+        if (latch_tx_high) begin
+          octets_high_q <= tx_octets_q[63:32];
+        end
+        if (write && known) begin
+          unique case (address)
+            ADDR_CONTROL: begin
+              pause_rx_enable_q <= wdata[0];
+              pause_tx_enable_q <= wdata[1];
+            end
+            ADDR_MAX_LENGTH:     max_length_q <= wdata[LEN_W-1:0];
+            ADDR_PAUSE_QUANTA:   quanta_q <= wdata[15:0];
+            ADDR_XOFF_THRESHOLD: xoff_threshold_q <= wdata[THRESHOLD_W-1:0];
+            ADDR_XON_THRESHOLD:  xon_threshold_q <= wdata[THRESHOLD_W-1:0];
+            ADDR_SOURCE_LOW:     source_mac_q[31:0] <= wdata;
+            ADDR_SOURCE_HIGH:    source_mac_q[47:32] <= wdata[15:0];
+            default:             ;
+          endcase
+        end
+      end
+    end
+  end
+
+  assign reg_rsp_o = rsp_q;
+
+  // COUNT
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rx_count_q  <= '0;
+      tx_count_q  <= '0;
+      rx_octets_q <= '0;
+      tx_octets_q <= '0;
+    end else begin
+      for (int index = 0; index < RX_EVENTS; index++) begin
+        rx_count_q[index] <= (clear ? 32'h0 : rx_count_q[index])
+            + (rx_step_valid_i ? 32'(rx_steps_i[index]) : 32'h0);
+      end
+      for (int index = 0; index < TX_EVENTS; index++) begin
+        tx_count_q[index] <= (clear ? 32'h0 : tx_count_q[index])
+            + (tx_step_valid_i ? 32'(tx_steps_i[index]) : 32'h0);
+      end
+      rx_octets_q <= (clear ? 64'h0 : rx_octets_q) + (rx_step_valid_i ? 64'(rx_octets_i) : 64'h0);
+      tx_octets_q <= (clear ? 64'h0 : tx_octets_q) + (tx_step_valid_i ? 64'(tx_octets_i) : 64'h0);
+    end
+  end
+
+  // Error counters are all rx events except good, PAUSE and not-ready, and
+  // the tx underrun count
+  logic error_step;
+
+  always_comb begin
+    error_step = 1'b0;
+    for (int index = 0; index < RX_EVENTS; index++) begin
+      if (index != RX_EV_GOOD && index != RX_EV_PAUSE && index != RX_EV_NOT_READY
+          && rx_steps_i[index] != '0) begin
+        error_step = rx_step_valid_i;
+      end
+    end
+    if (tx_step_valid_i && tx_steps_i[TX_EV_UNDERRUN] != '0) begin
+      error_step = 1'b1;
+    end
+  end
+
+  // PAUSE LEVEL
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      congested_q <= 1'b0;
+      irq_error_o <= 1'b0;
+    end else begin
+      irq_error_o <= error_step;
+      if (buffer_use_i >= xoff_threshold_q) begin
+        congested_q <= 1'b1;
+      end else if (buffer_use_i <= xon_threshold_q) begin
+        congested_q <= 1'b0;
+      end
+    end
+  end
+
+  assign congested_o = congested_q;
+
+  // Settings to the line domains
+  always_comb begin
+    rx_config_o.max_length   = (max_length_q > LIMIT_MAX_LENGTH) ? LIMIT_MAX_LENGTH : max_length_q;
+    rx_config_o.pause_enable = pause_rx_enable_q;
+    tx_config_o.pause_enable = pause_tx_enable_q;
+    tx_config_o.xoff_quanta  = quanta_q;
+    tx_config_o.source_mac   = source_mac_q;
+  end
+
+  `MTN_ASSERT_NEVER(ReadyWithoutRequest, rsp_q.ready && !$past(reg_req_i.valid), clk_i, rst_ni)
+  `MTN_ASSERT_NEVER(ReadyTwice, rsp_q.ready && $past(rsp_q.ready), clk_i, rst_ni)
+  `MTN_ASSERT_KNOWN(ResponseKnown, reg_rsp_o.ready, clk_i, rst_ni)
+
+endmodule

@@ -1,0 +1,552 @@
+// One line port: MAC receive and transmit, lane FIFOs, registers and counters.
+
+`include "mtn_assert.svh"
+
+module mtn_port
+  import mtn_pkg::*;
+  import mtn_mac_pkg::*;
+#(
+    // verilator lint_off UNUSEDPARAM
+    // The port number only names the instance, every port behaves alike.
+    parameter mtn_pkg::port_t PORT = '0,
+    // verilator lint_on UNUSEDPARAM
+    parameter bit XGMII = 1'b0,
+    parameter int unsigned RX_FIFO_DEPTH = 16,
+    parameter int unsigned TX_FIFO_DEPTH = 32
+) (
+    // core domain
+    input  logic                                            clk_i,
+    // verilator lint_off SYNCASYNCNET
+    // The assertion macros sample the reset in their disable condition.
+    input  logic                                            rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    input  logic                                            core_ready_i,
+    input  reg_req_t                                        reg_req_i,
+    output reg_rsp_t                                        reg_rsp_o,
+    input  time_bcast_t                                     time_bcast_i,
+    input  logic        [CELL_W:0]                          buffer_use_i,
+    output logic                                            irq_error_o,
+    output logic        [     1:0]                          rx_valid_o,
+    output lane_word_t  [     1:0]                          rx_word_o,
+    input  logic        [     1:0]                          rx_ready_i,
+    output logic                                            rx_flush_o,
+    input  logic        [     1:0]                          tx_valid_i,
+    input  lane_word_t  [     1:0]                          tx_word_i,
+    output logic        [     1:0]                          tx_ready_o,
+    output logic        [     1:0][$clog2(TX_FIFO_DEPTH):0] tx_space_o,
+    output logic                                            tx_active_o,
+    output logic                                            tx_flush_o,
+    output logic                                            txrec_valid_o,
+    output tx_record_t                                      txrec_o,
+    input  logic                                            txrec_ready_i,
+    // line side
+    input  logic                                            rx_clk_i,
+    input  logic                                            rx_rst_ni,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the interface that XGMII selects is read.
+    input  logic        [     7:0]                          gmii_rxd_i,
+    input  logic                                            gmii_rx_dv_i,
+    input  logic                                            gmii_rx_er_i,
+    input  logic        [    63:0]                          xgmii_rxd_i,
+    input  logic        [     7:0]                          xgmii_rxc_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic                                            tx_clk_i,
+    input  logic                                            tx_rst_ni,
+    output logic        [     7:0]                          gmii_txd_o,
+    output logic                                            gmii_tx_en_o,
+    output logic                                            gmii_tx_er_o,
+    output logic        [    63:0]                          xgmii_txd_o,
+    output logic        [     7:0]                          xgmii_txc_o
+);
+
+  localparam int unsigned BYTES = XGMII ? 8 : 1;
+  localparam int unsigned PERIOD_NS_Q16 = XGMII ? 419_430 : 524_288;  // 6.4 ns, 8 ns
+  localparam int unsigned RECORD_DEPTH = 16;
+  localparam int unsigned STEP_W = 8;
+  localparam int unsigned OCTET_W = 16;
+  localparam int unsigned RX_SPACE_W = $clog2(RX_FIFO_DEPTH) + 1;
+  localparam int unsigned RECORD_SPACE_W = $clog2(RECORD_DEPTH) + 1;
+  localparam rx_config_t RX_DEFAULTS = '{max_length: LEN_W'(1522), pause_enable: 1'b0};
+
+  // Status outputs of the crossing wrappers that this port does not need are
+  // left open.
+  // verilator lint_off PINCONNECTEMPTY
+
+  // TIME REPLICAS
+  ptp_time_t rx_time;
+  ptp_time_t tx_time;
+  logic      rx_time_valid;
+  logic      tx_time_valid;
+
+  mtn_time_replica #(
+      .PERIOD_NS_Q16(PERIOD_NS_Q16)
+  ) u_rx_time (
+      .core_clk_i (clk_i),
+      .core_rst_ni(rst_ni),
+      .bcast_i    (time_bcast_i),
+      .line_clk_i (rx_clk_i),
+      .line_rst_ni(rx_rst_ni),
+      .time_o     (rx_time),
+      .valid_o    (rx_time_valid)
+  );
+
+  mtn_time_replica #(
+      .PERIOD_NS_Q16(PERIOD_NS_Q16)
+  ) u_tx_time (
+      .core_clk_i (clk_i),
+      .core_rst_ni(rst_ni),
+      .bcast_i    (time_bcast_i),
+      .line_clk_i (tx_clk_i),
+      .line_rst_ni(tx_rst_ni),
+      .time_o     (tx_time),
+      .valid_o    (tx_time_valid)
+  );
+
+  // SETTINGS AND LEVELS ACROSS DOMAINS
+  rx_config_t core_rx_config;
+  tx_config_t core_tx_config;
+  logic       core_congested;
+  rx_config_t rx_config_sync;
+  tx_config_t tx_config_sync;
+  logic       rx_config_valid;
+  logic       tx_config_valid;
+  rx_config_t rx_config_q;
+  tx_config_t tx_config_q;
+  logic       rx_core_ready;
+  logic       tx_congested;
+
+  // Settings are sent again and again, so a line domain that leaves reset
+  // picks them up within one transfer.
+  mtn_bundle_sync #(
+      .WIDTH($bits(rx_config_t))
+  ) u_rx_config (
+      .src_clk_i  (clk_i),
+      .src_rst_ni (rst_ni),
+      .src_valid_i(1'b1),
+      .src_data_i (core_rx_config),
+      .src_ready_o(),
+      .dst_clk_i  (rx_clk_i),
+      .dst_rst_ni (rx_rst_ni),
+      .dst_valid_o(rx_config_valid),
+      .dst_data_o (rx_config_sync)
+  );
+
+  mtn_bundle_sync #(
+      .WIDTH($bits(tx_config_t))
+  ) u_tx_config (
+      .src_clk_i  (clk_i),
+      .src_rst_ni (rst_ni),
+      .src_valid_i(1'b1),
+      .src_data_i (core_tx_config),
+      .src_ready_o(),
+      .dst_clk_i  (tx_clk_i),
+      .dst_rst_ni (tx_rst_ni),
+      .dst_valid_o(tx_config_valid),
+      .dst_data_o (tx_config_sync)
+  );
+
+  always_ff @(posedge rx_clk_i or negedge rx_rst_ni) begin
+    if (!rx_rst_ni) begin
+      rx_config_q <= RX_DEFAULTS;
+    end else if (rx_config_valid) begin
+      rx_config_q <= rx_config_sync;
+    end
+  end
+
+  always_ff @(posedge tx_clk_i or negedge tx_rst_ni) begin
+    if (!tx_rst_ni) begin
+      tx_config_q <= '0;
+    end else if (tx_config_valid) begin
+      tx_config_q <= tx_config_sync;
+    end
+  end
+
+  mtn_sync_2ff #(
+      .WIDTH(1)
+  ) u_core_ready_sync (
+      .clk_i (rx_clk_i),
+      .rst_ni(rx_rst_ni),
+      .d_i   (core_ready_i),
+      .q_o   (rx_core_ready)
+  );
+
+  mtn_sync_2ff #(
+      .WIDTH(1)
+  ) u_congested_sync (
+      .clk_i (tx_clk_i),
+      .rst_ni(tx_rst_ni),
+      .d_i   (core_congested),
+      .q_o   (tx_congested)
+  );
+
+  // RECEIVE DECODER
+  logic               start;
+  ts_t                start_ts;
+  logic               beat_valid;
+  logic [8*BYTES-1:0] beat_data;
+  logic [        3:0] beat_bytes;
+  logic               frame_end;
+  logic               end_error;
+  logic               align_error;
+  logic               symbol_error;
+  logic               rx_local_fault;
+  logic               rx_remote_fault;
+
+  if (XGMII) begin : g_xgmii_rx
+    mtn_xgmii_rx u_decoder (
+        .clk_i         (rx_clk_i),
+        .rst_ni        (rx_rst_ni),
+        .time_i        (rx_time),
+        .rxd_i         (xgmii_rxd_i),
+        .rxc_i         (xgmii_rxc_i),
+        .start_o       (start),
+        .start_ts_o    (start_ts),
+        .beat_valid_o  (beat_valid),
+        .beat_data_o   (beat_data),
+        .beat_bytes_o  (beat_bytes),
+        .end_o         (frame_end),
+        .end_error_o   (end_error),
+        .align_error_o (align_error),
+        .symbol_error_o(symbol_error),
+        .local_fault_o (rx_local_fault),
+        .remote_fault_o(rx_remote_fault)
+    );
+  end else begin : g_gmii_rx
+    mtn_gmii_rx u_decoder (
+        .clk_i         (rx_clk_i),
+        .rst_ni        (rx_rst_ni),
+        .time_i        (rx_time),
+        .rxd_i         (gmii_rxd_i),
+        .rx_dv_i       (gmii_rx_dv_i),
+        .rx_er_i       (gmii_rx_er_i),
+        .start_o       (start),
+        .start_ts_o    (start_ts),
+        .beat_valid_o  (beat_valid),
+        .beat_data_o   (beat_data),
+        .beat_bytes_o  (beat_bytes),
+        .end_o         (frame_end),
+        .end_error_o   (end_error),
+        .align_error_o (align_error),
+        .symbol_error_o(symbol_error)
+    );
+    assign rx_local_fault  = 1'b0;
+    assign rx_remote_fault = 1'b0;
+  end
+
+  // MAC RECEIVE
+  logic                        rx_lane_valid;
+  lane_word_t                  rx_lane_word;
+  logic                        rx_lane_ready;
+  logic       [RX_SPACE_W-1:0] rx_lane_space;
+  logic                        rx_lane_active;
+  logic                        pause_valid;
+  logic       [          15:0] pause_quanta;
+  logic       [ RX_EVENTS-1:0] rx_events;
+  logic       [ RX_EVENTS-1:0] rx_frame_events;
+  logic       [          15:0] rx_octets;
+
+  mtn_mac_rx #(
+      .BYTES     (BYTES),
+      .FIFO_DEPTH(RX_FIFO_DEPTH)
+  ) u_mac_rx (
+      .clk_i         (rx_clk_i),
+      .rst_ni        (rx_rst_ni),
+      .config_i      (rx_config_q),
+      .core_ready_i  (rx_core_ready && rx_time_valid),
+      .start_i       (start),
+      .start_ts_i    (start_ts),
+      .beat_valid_i  (beat_valid),
+      .beat_data_i   (beat_data),
+      .beat_bytes_i  (beat_bytes),
+      .end_i         (frame_end),
+      .end_error_i   (end_error),
+      .lane_valid_o  (rx_lane_valid),
+      .lane_word_o   (rx_lane_word),
+      .lane_ready_i  (rx_lane_ready),
+      .lane_space_i  (rx_lane_space),
+      .lane_active_i (rx_lane_active),
+      .pause_valid_o (pause_valid),
+      .pause_quanta_o(pause_quanta),
+      .events_o      (rx_frame_events),
+      .octets_o      (rx_octets)
+  );
+
+  always_comb begin
+    rx_events = rx_frame_events;
+    rx_events[RX_EV_ALIGN] = align_error;
+    rx_events[RX_EV_SYMBOL] = rx_frame_events[RX_EV_SYMBOL] || symbol_error;
+  end
+
+  // RX LANE FIFOS
+  // The preemptable lane carries nothing until the MAC merge is built.
+  logic rx_express_flush;
+  logic rx_preempt_flush;
+
+  mtn_async_fifo #(
+      .WIDTH($bits(lane_word_t)),
+      .DEPTH(RX_FIFO_DEPTH)
+  ) u_rx_express (
+      .wr_clk_i   (rx_clk_i),
+      .wr_rst_ni  (rx_rst_ni),
+      .wr_valid_i (rx_lane_valid),
+      .wr_data_i  (rx_lane_word),
+      .wr_ready_o (rx_lane_ready),
+      .wr_space_o (rx_lane_space),
+      .wr_active_o(rx_lane_active),
+      .wr_flush_o (),
+      .rd_clk_i   (clk_i),
+      .rd_rst_ni  (rst_ni),
+      .rd_valid_o (rx_valid_o[0]),
+      .rd_data_o  (rx_word_o[0]),
+      .rd_ready_i (rx_ready_i[0]),
+      .rd_active_o(),
+      .rd_flush_o (rx_express_flush)
+  );
+
+  mtn_async_fifo #(
+      .WIDTH($bits(lane_word_t)),
+      .DEPTH(RX_FIFO_DEPTH)
+  ) u_rx_preempt (
+      .wr_clk_i   (rx_clk_i),
+      .wr_rst_ni  (rx_rst_ni),
+      .wr_valid_i (1'b0),
+      .wr_data_i  ('0),
+      .wr_ready_o (),
+      .wr_space_o (),
+      .wr_active_o(),
+      .wr_flush_o (),
+      .rd_clk_i   (clk_i),
+      .rd_rst_ni  (rst_ni),
+      .rd_valid_o (rx_valid_o[1]),
+      .rd_data_o  (rx_word_o[1]),
+      .rd_ready_i (rx_ready_i[1]),
+      .rd_active_o(),
+      .rd_flush_o (rx_preempt_flush)
+  );
+
+  // Both lanes flush together, and only the express lane carries frames
+  assign rx_flush_o = rx_express_flush;
+
+  // RECEIVED PAUSE TO THE TRANSMIT SIDE
+  logic        pause_pending_q;
+  logic [15:0] pause_pending_quanta_q;
+  logic        pause_send_ready;
+  logic        tx_pause_valid;
+  logic [15:0] tx_pause_quanta;
+
+  always_ff @(posedge rx_clk_i or negedge rx_rst_ni) begin
+    if (!rx_rst_ni) begin
+      pause_pending_q        <= 1'b0;
+      pause_pending_quanta_q <= '0;
+    end else if (pause_valid) begin
+      pause_pending_q        <= 1'b1;
+      pause_pending_quanta_q <= pause_quanta;
+    end else if (pause_send_ready) begin
+      pause_pending_q <= 1'b0;
+    end
+  end
+
+  mtn_bundle_sync #(
+      .WIDTH(16)
+  ) u_pause_sync (
+      .src_clk_i  (rx_clk_i),
+      .src_rst_ni (rx_rst_ni),
+      .src_valid_i(pause_pending_q),
+      .src_data_i (pause_pending_quanta_q),
+      .src_ready_o(pause_send_ready),
+      .dst_clk_i  (tx_clk_i),
+      .dst_rst_ni (tx_rst_ni),
+      .dst_valid_o(tx_pause_valid),
+      .dst_data_o (tx_pause_quanta)
+  );
+
+  logic tx_local_fault;
+  logic tx_remote_fault;
+
+  mtn_sync_2ff #(
+      .WIDTH(2)
+  ) u_fault_tx_sync (
+      .clk_i (tx_clk_i),
+      .rst_ni(tx_rst_ni),
+      .d_i   ({rx_remote_fault, rx_local_fault}),
+      .q_o   ({tx_remote_fault, tx_local_fault})
+  );
+
+  // TX LANE FIFOS
+  logic       [1:0] tx_lane_valid;
+  lane_word_t [1:0] tx_lane_word;
+  logic       [1:0] tx_lane_ready;
+  logic       [1:0] tx_write_active;
+  logic       [1:0] tx_write_flush;
+
+  for (genvar lane = 0; lane < 2; lane++) begin : g_tx_lane
+    mtn_async_fifo #(
+        .WIDTH($bits(lane_word_t)),
+        .DEPTH(TX_FIFO_DEPTH)
+    ) u_fifo (
+        .wr_clk_i   (clk_i),
+        .wr_rst_ni  (rst_ni),
+        .wr_valid_i (tx_valid_i[lane]),
+        .wr_data_i  (tx_word_i[lane]),
+        .wr_ready_o (tx_ready_o[lane]),
+        .wr_space_o (tx_space_o[lane]),
+        .wr_active_o(tx_write_active[lane]),
+        .wr_flush_o (tx_write_flush[lane]),
+        .rd_clk_i   (tx_clk_i),
+        .rd_rst_ni  (tx_rst_ni),
+        .rd_valid_o (tx_lane_valid[lane]),
+        .rd_data_o  (tx_lane_word[lane]),
+        .rd_ready_i (tx_lane_ready[lane]),
+        .rd_active_o(),
+        .rd_flush_o ()
+    );
+  end
+
+  assign tx_active_o = &tx_write_active;
+  assign tx_flush_o  = tx_write_flush[0];
+
+  // MAC TRANSMIT
+  logic                            record_valid;
+  tx_record_t                      record;
+  logic                            record_ready;
+  logic       [RECORD_SPACE_W-1:0] record_space;
+  logic       [     TX_EVENTS-1:0] tx_events;
+  logic       [              15:0] tx_octets;
+  logic                            tx_paused;
+
+  mtn_mac_tx #(
+      .XGMII       (XGMII),
+      .RECORD_DEPTH(RECORD_DEPTH)
+  ) u_mac_tx (
+      .clk_i                  (tx_clk_i),
+      .rst_ni                 (tx_rst_ni),
+      .time_i                 (tx_time),
+      .config_i               (tx_config_q),
+      .congested_i            (tx_congested),
+      .pause_received_valid_i (tx_pause_valid),
+      .pause_received_quanta_i(tx_pause_quanta),
+      .local_fault_i          (tx_local_fault),
+      .remote_fault_i         (tx_remote_fault),
+      .time_valid_i           (tx_time_valid),
+      .lane_valid_i           (tx_lane_valid),
+      .lane_word_i            (tx_lane_word),
+      .lane_ready_o           (tx_lane_ready),
+      .record_valid_o         (record_valid),
+      .record_o               (record),
+      .record_ready_i         (record_ready),
+      .record_space_i         (record_space),
+      .gmii_txd_o             (gmii_txd_o),
+      .gmii_tx_en_o           (gmii_tx_en_o),
+      .gmii_tx_er_o           (gmii_tx_er_o),
+      .xgmii_txd_o            (xgmii_txd_o),
+      .xgmii_txc_o            (xgmii_txc_o),
+      .events_o               (tx_events),
+      .octets_o               (tx_octets),
+      .paused_o               (tx_paused)
+  );
+
+  mtn_async_fifo #(
+      .WIDTH($bits(tx_record_t)),
+      .DEPTH(RECORD_DEPTH)
+  ) u_records (
+      .wr_clk_i   (tx_clk_i),
+      .wr_rst_ni  (tx_rst_ni),
+      .wr_valid_i (record_valid),
+      .wr_data_i  (record),
+      .wr_ready_o (record_ready),
+      .wr_space_o (record_space),
+      .wr_active_o(),
+      .wr_flush_o (),
+      .rd_clk_i   (clk_i),
+      .rd_rst_ni  (rst_ni),
+      .rd_valid_o (txrec_valid_o),
+      .rd_data_o  (txrec_o),
+      .rd_ready_i (txrec_ready_i),
+      .rd_active_o(),
+      .rd_flush_o ()
+  );
+
+  // COUNTERS
+  logic                             rx_step_valid;
+  logic [RX_EVENTS-1:0][STEP_W-1:0] rx_steps;
+  logic [  OCTET_W+3:0]             rx_octet_step;
+  logic                             tx_step_valid;
+  logic [TX_EVENTS-1:0][STEP_W-1:0] tx_steps;
+  logic [  OCTET_W+3:0]             tx_octet_step;
+
+  mtn_mac_count_link #(
+      .EVENTS (RX_EVENTS),
+      .STEP_W (STEP_W),
+      .OCTET_W(OCTET_W)
+  ) u_rx_counts (
+      .line_clk_i  (rx_clk_i),
+      .line_rst_ni (rx_rst_ni),
+      .events_i    (rx_events),
+      .octets_i    (rx_octets),
+      .core_clk_i  (clk_i),
+      .core_rst_ni (rst_ni),
+      .step_valid_o(rx_step_valid),
+      .steps_o     (rx_steps),
+      .octets_o    (rx_octet_step)
+  );
+
+  mtn_mac_count_link #(
+      .EVENTS (TX_EVENTS),
+      .STEP_W (STEP_W),
+      .OCTET_W(OCTET_W)
+  ) u_tx_counts (
+      .line_clk_i  (tx_clk_i),
+      .line_rst_ni (tx_rst_ni),
+      .events_i    (tx_events),
+      .octets_i    (tx_octets),
+      .core_clk_i  (clk_i),
+      .core_rst_ni (rst_ni),
+      .step_valid_o(tx_step_valid),
+      .steps_o     (tx_steps),
+      .octets_o    (tx_octet_step)
+  );
+
+  // Status levels to the core domain
+  logic [3:0] core_status;
+  logic       rx_in_service;
+
+  mtn_sync_2ff #(
+      .WIDTH(4)
+  ) u_status_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   ({tx_paused, rx_lane_active, rx_remote_fault, rx_local_fault}),
+      .q_o   (core_status)
+  );
+
+  assign rx_in_service = core_status[2];
+
+  mtn_mac_counters #(
+      .STEP_W      (STEP_W),
+      .OCTET_STEP_W(OCTET_W + 4)
+  ) u_counters (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .reg_req_i      (reg_req_i),
+      .reg_rsp_o      (reg_rsp_o),
+      .buffer_use_i   (buffer_use_i),
+      .rx_step_valid_i(rx_step_valid),
+      .rx_steps_i     (rx_steps),
+      .rx_octets_i    (rx_octet_step),
+      .tx_step_valid_i(tx_step_valid),
+      .tx_steps_i     (tx_steps),
+      .tx_octets_i    (tx_octet_step),
+      .status_i       ({core_status[3], tx_active_o, rx_in_service, core_status[1:0]}),
+      .rx_config_o    (core_rx_config),
+      .tx_config_o    (core_tx_config),
+      .congested_o    (core_congested),
+      .irq_error_o    (irq_error_o)
+  );
+
+  // verilator lint_on PINCONNECTEMPTY
+
+  `MTN_ASSERT_NEVER(PreemptLaneIdle, rx_valid_o[1], clk_i, rst_ni)
+  `MTN_ASSERT(RxFlushTogether, rx_express_flush == rx_preempt_flush, clk_i, rst_ni)
+  `MTN_ASSERT(TxFlushTogether, tx_write_flush[0] == tx_write_flush[1], clk_i, rst_ni)
+
+endmodule
