@@ -1,0 +1,11 @@
+mtn_store_pkg.sv
+mtn_rx_lane.sv
+mtn_slot_arbiter.sv
+mtn_write_side.sv
+mtn_cell_buffer.sv
+mtn_buffer_mgr.sv
+mtn_frame_table.sv
+mtn_admission.sv
+mtn_commit.sv
+mtn_store_regs.sv
+mtn_store.sv
