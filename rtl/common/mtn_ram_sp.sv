@@ -156,7 +156,9 @@ module mtn_ram_sp #(
   // The wrapper has no reset, so its checks start after the first two edges,
   // by which time every user's control flops have seen their reset.
 `ifndef SYNTHESIS
+  // verilator lint_off PROCASSINIT
   logic [1:0] checks_on_q = 2'b00;
+  // verilator lint_on PROCASSINIT
 
   always_ff @(posedge clk_i) begin
     checks_on_q <= {checks_on_q[0], 1'b1};
