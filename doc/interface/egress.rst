@@ -111,7 +111,9 @@ in that cycle, for one cell of one lane. The store returns the cell's four
 words with ``rd_word_lane_i`` and ``rd_word_index_i``, and the cell's link
 with word 0. The link of a cell must arrive no later than three cycles after
 the request, so that a lane can read its next cell in the next slot. The
-store meets this with word 0 three cycles after the request.
+store meets this with word 0 three cycles after the request. The first slot
+can come long after reset, because the store offers none while it sweeps its
+own RAMs, and copies may already be waiting for it.
 
 A lane may request a cell when its copy has cells left, the next cell is
 known, and the lane's FIFO has room. Room is the FIFO's free space as
@@ -133,6 +135,12 @@ order, round robin within each group:
 4. other express lanes,
 5. other preemptable lanes,
 6. the host lane.
+
+Every slot in which some lane may request carries a request. Within a group,
+the slot goes to the first lane that may request after the lane that the
+group served last, in lane order and wrapping at the end. The later cells of
+a start burst are served in group 1 and leave the turn of the other groups
+where it was.
 
 A lane is urgent when its copy has started (its first cell has been
 requested), it still has cells to read, and its FIFO level is below the

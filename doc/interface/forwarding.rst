@@ -451,8 +451,8 @@ Registers
 ---------
 
 Registers are 32 bits. Writes take the whole word and ignore the byte
-strobes. An offset not listed answers with an error. Writes to read-only
-registers are ignored. Counters wrap, and any write clears them.
+strobes. An offset not listed, and a write to a read-only register, answer
+with an error and change nothing. Counters wrap, and any write clears them.
 
 .. list-table::
    :header-rows: 1
@@ -586,7 +586,8 @@ learning queue overflow, learning into a full set, moves and static entries,
 two aging passes with refreshes between them, VLAN membership, frame types,
 the PCP map and the trap rules. It ends with a reset in the middle of headers,
 learning requests and a table command, and checks the register access in the
-first cycle after it, the reset values and the decisions that follow. It runs
+first cycle after it, the reset values, writes to the read-only registers
+(refused, values unchanged) and the decisions that follow. It runs
 one pipeline at each variant's size (the cell switch with 16 stream sets, so
 that sets and the CAM fill quickly) from a random register state on three
 seeds.

@@ -298,8 +298,9 @@ Registers
 ---------
 
 Offsets are bytes in the port's region (0x10000 + port x 0x1000). Registers
-are written as whole words, and byte strobes are ignored. Writes to read-only
-words are accepted and ignored. Every other offset answers with an error.
+are written as whole words, and byte strobes are ignored. A write to a
+read-only word, and an access to any other offset, answer with an error and
+change nothing. A read of ``COUNTER_CLEAR`` returns zero.
 
 .. list-table:: Port registers
    :header-rows: 1
@@ -475,6 +476,9 @@ above. Both run on three seeds from a random register state of
 
    * - Case
      - Checked
+   * - register reset values, an unmapped offset, writes to read-only
+       words and outside the region
+     - error responses, read-only words unchanged
    * - good frames of every length from 60 to 100 bytes and up to 1,518
      - data, length, timestamp within one line period of the sampling edge
    * - bad FCS, ``rx_er`` or error character, runts, oversize, bad SFD,

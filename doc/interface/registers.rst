@@ -81,9 +81,11 @@ Reset
 -----
 
 The slave is reset with the core. While the core reset is asserted AWREADY,
-WREADY and ARREADY are low and BVALID and RVALID are low. The ready outputs
-rise at the first clock edge after the reset is released, so an address
-presented together with the release is taken at the second edge. Register
+WREADY and ARREADY are low and BVALID and RVALID are low. The core reset
+passes a two-stage synchronizer, so the slave leaves reset at the second
+clock edge after the release and the ready outputs rise at the third. An
+address presented together with the release is therefore taken at the fourth
+edge. Register
 accesses are served from then on, also while the units are still clearing
 their RAMs. Only table commands wait for the core to be ready. A core reset
 in the middle of an access discards it, and its response is never given.
@@ -309,3 +311,7 @@ write has been answered.
      - An error counter of a MAC advanced
 
 Bits 15 to 10 have no source and stay zero.
+
+``CORE_READY`` is a level source and stays high for as long as the core is
+ready. Its status bit therefore cannot be cleared while the core is ready,
+and software that has seen it clears its ``IRQ_ENABLE`` bit instead.

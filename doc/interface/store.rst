@@ -333,7 +333,11 @@ Reset
 -----
 
 A core reset clears every count and state. After reset the link RAM is
-swept to build the free list (N_CELLS cycles), and ``init_done_o`` rises.
+swept to build the free list, one cell a cycle for N_CELLS cycles, and
+``init_done_o`` rises. ``FREE_CELLS`` follows the sweep, so a read presented
+in the first cycle after reset returns 0 and the count reaches N_CELLS when
+``STATUS`` bit 0 rises. ``STATUS`` bit 1 is low during the sweep, and the
+sticky bit 2 is only set after it.
 Until then no lane is ready and no read slot is offered. Register accesses
 are served from the first cycle after reset.
 
@@ -351,8 +355,9 @@ Registers
 ---------
 
 Registers are 32 bits at byte offsets of region 0x04000. Byte strobes are
-ignored. An access to an offset not listed returns an error. Counters wrap,
-and a write of any value clears a counter.
+ignored. An access to an offset not listed, and a write to a register whose
+access is RO, return an error and change nothing. Counters wrap, and a write
+of any value clears a counter.
 
 .. list-table::
    :header-rows: 1
@@ -366,8 +371,8 @@ and a write of any value clears a counter.
      - ``STATUS``
      - RO, bit 2 W1C
      - 0
-     - bit 0 free list built, bit 1 cell counts add up, bit 2 they once did
-       not (sticky)
+     - bit 0 free list built, bit 1 cell counts add up (after the sweep),
+       bit 2 they once did not (sticky)
    * - 0x004
      - ``FREE_CELLS``
      - RO
@@ -469,6 +474,10 @@ from a read-engine stand-in that checks each byte. A reference model built
 from this specification predicts every frame's outcome, copies and edits,
 and the register counts. Every test ends by checking that every cell is free
 and every count is zero, and starts the store from a random register state.
+Every test also reads ``FREE_CELLS`` and ``STATUS`` in the first cycle after
+reset and through the sweep, where ``FREE_CELLS`` must rise by one a cycle,
+and checks that writes to the RO registers end with an error and change
+nothing.
 
 .. list-table::
    :header-rows: 1

@@ -118,8 +118,10 @@ bus, an entry is never split or read twice.
      - seq_id_or_tag
      - gPTP sequence id, or the host tag in bits 7:0
 
-Byte strobes are ignored and registers are written as whole words. Other
-offsets in the region answer with an error. A loss and a write that clears
+Byte strobes are ignored and registers are written as whole words. A write
+to ``ENTRY_POP``, ``ENTRY_NS`` or ``ENTRY_SEC``, and an access to any other
+offset in the region, answer with an error and have no effect, so a write to
+``ENTRY_POP`` pops nothing. A loss and a write that clears
 the overflow flag in the same cycle leave the flag set. A loss and a write to
 ``OVERFLOW_COUNT`` in the same cycle leave the count at the new losses.
 
@@ -130,5 +132,5 @@ Verification
 and an access in the first cycle after reset, both inputs in one cycle, a
 four-cycle burst of both inputs that loses exactly three events (count,
 interrupt pulses, order of the kept ones), random traffic with reads, filling
-past ``DEPTH`` + 2, the sticky flag and count clear, and pops of an empty
-FIFO.
+past ``DEPTH`` + 2, the sticky flag and count clear, pops of an empty FIFO,
+and writes to the entry words, which must end with an error and pop nothing.

@@ -850,6 +850,53 @@ module store_bench
     if (rdata != 32'(value)) fail($sformatf("%s reads %0d, expected %0d", what, rdata, value));
   endtask
 
+  // RESET VALUES AND THE SWEEP
+  // During the sweep STATUS reads 0 and FREE_CELLS grows by one cell a cycle.
+  task automatic check_sweep();
+    logic [31:0] free, status;
+    longint free_cycle, last_cycle;
+    logic [31:0] last_free;
+    bit error;
+    int reads = 0;
+    last_free = 0;
+    last_cycle = -1;
+    while (!init_done) begin
+      reg_access(1'b0, ADDR_FREE, 0, free, error);
+      free_cycle = cycle;
+      reg_access(1'b0, ADDR_STATUS, 0, status, error);
+      if (status[0]) break;
+      reads++;
+      if (status != 0) fail($sformatf("status 0x%0x during the sweep", status));
+      if (free >= N_CELLS) fail($sformatf("free cells %0d before the free list is built", free));
+      if (last_cycle >= 0 && longint'(free - last_free) != free_cycle - last_cycle)
+        fail($sformatf("free cells rose by %0d in %0d cycles of the sweep", free - last_free,
+                       free_cycle - last_cycle));
+      last_free  = free;
+      last_cycle = free_cycle;
+    end
+    if (reads < 2) fail("the sweep ended before its reads");
+    wait (init_done);
+    @(posedge clk);
+    reg_access(1'b0, ADDR_STATUS, 0, status, error);
+    if (status[2:0] != 3'b011) fail($sformatf("status 0x%0x after the sweep", status));
+  endtask
+
+  // Writes to read-only registers end with an error and change nothing
+  task automatic check_read_only();
+    int addresses[7] = '{ADDR_FREE, ADDR_RECV, ADDR_HELD, ADDR_CELL_POOL_USED, ADDR_ENTRY_POOL_USED,
+                         'h400, 'h600 + 4 * (8 * N_LINE_PORTS + 7)};
+    logic [31:0] old_value, value;
+    bit error;
+    foreach (addresses[i]) begin
+      reg_read(addresses[i], old_value);
+      reg_access(1'b1, addresses[i], 32'h0000_0155, value, error);
+      if (!error) fail($sformatf("write to read-only register 0x%03x answered without error",
+                                 addresses[i]));
+      expect_reg(addresses[i], old_value, "read-only register after a refused write");
+    end
+    expect_reg(ADDR_FREE, N_CELLS, "free cells after refused writes");
+  endtask
+
   // SETUP
   task automatic set_rates(int percent);
     for (int p = 0; p < N_PORTS; p++) begin
@@ -990,11 +1037,13 @@ module store_bench
     // an access in the first cycle after reset
     reg_access(1'b0, ADDR_FREE, 0, value, error);
     if (error) fail("first access after reset refused");
-    wait (init_done);
+    if (value != 0) fail($sformatf("free cells read %0d in the first cycle after reset", value));
+    check_sweep();
     @(posedge clk);
     expect_reg(ADDR_FREE, N_CELLS, "free cells after init");
     reg_access(1'b0, 'hFF0, 0, value, error);
     if (!error) fail("unmapped register answered without error");
+    check_read_only();
     tbl_req <= '{
         valid: 1'b1,
         table_id: tbl_id_e'(8'h10),
@@ -1086,8 +1135,9 @@ module store_bench
         repeat (3) @(posedge clk);
         rst_n <= 1'b1;
         reg_access(1'b0, ADDR_STATUS, 0, value, error);
-        if (error || value[0]) fail("first access after core reset");
-        wait (init_done);
+        if (error || value != 0) fail($sformatf("status 0x%0x in the first cycle after core reset",
+                                                value));
+        check_sweep();
         foreach (frames_per_port[p]) frames_per_port[p] = 0;
         running = 1'b1;
         repeat (3000) @(posedge clk);

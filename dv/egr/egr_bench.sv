@@ -175,6 +175,10 @@ module egr_bench #(
   int unsigned expected_releases[string];
   int unsigned cell_owner[int unsigned];
 
+  // The random scenario offers no read slot until its first copies wait, as
+  // the store does while it sweeps its own RAMs.
+  bit slots_on = (SCENARIO != SCENARIO_RANDOM);
+
   function automatic string release_key(int unsigned head, int unsigned port, int unsigned tclass);
     return $sformatf("%0d:%0d:%0d", head, port, tclass);
   endfunction
@@ -184,7 +188,7 @@ module egr_bench #(
       rd_slot <= 1'b0;
       rd_word_valid <= 1'b0;
     end else begin
-      rd_slot <= (cycle % 4 == 0);
+      rd_slot <= slots_on && (cycle % 4 == 0);
       if (rd_req_valid) begin
         if (!rd_slot) fail("read request outside a read slot");
         if (!cell_owner.exists(rd_req_cell)) begin
@@ -469,6 +473,8 @@ module egr_bench #(
   host_frame_t host_in[$];
   lane_word_t host_words[$];
   int unsigned host_in_frames = 0;
+  int unsigned host_rx_expected = 0;  // frames the host rx lane must carry
+  int unsigned host_rx_errors_expected = 0;
   int unsigned host_words_seen = 0;
 
   // Words the host rx lane must carry for a frame of the given beats.
@@ -524,6 +530,8 @@ module egr_bench #(
       if (word.eof) word.side = 64'({error, len_t'(padded)});
       host_words.push_back(word);
     end
+    host_rx_expected++;
+    if (error) host_rx_errors_expected++;
   endfunction
 
   task automatic send_host_frame(int unsigned length, int unsigned fault);
@@ -545,6 +553,7 @@ module egr_bench #(
     if (fault == 1) frame.keeps[beats-1] = 8'b0000_0101;  // hole in the last beat
     if (fault == 2 && beats > 2) frame.keeps[1] = 8'h0f;  // short beat inside the frame
     if (fault != 3) expect_host_words(header, frame);
+    else host_rx_errors_expected++;
     @(posedge clk);
     s_tvalid <= 1'b1;
     s_tdata  <= header;
@@ -686,6 +695,17 @@ module egr_bench #(
     end
     reg_read(12'h144, value, error);
     if (value != 4096) fail($sformatf("%0d free queue entries at the end", value));
+
+    // host port counters
+    reg_read(12'h148, value, error);
+    if (error || value != host_rx_expected)
+      fail($sformatf("HOST_RX_FRAMES %0d, expected %0d", value, host_rx_expected));
+    reg_read(12'h14C, value, error);
+    if (error || value != host_rx_errors_expected)
+      fail($sformatf("HOST_RX_ERRORS %0d, expected %0d", value, host_rx_errors_expected));
+    reg_read(12'h150, value, error);
+    if (error || value != host_frames)
+      fail($sformatf("HOST_TX_FRAMES %0d, expected %0d", value, host_frames));
     reg_read(12'h9fc, value, error);
     if (!error) fail("unmapped register answered without error");
     @(posedge clk);
@@ -693,6 +713,78 @@ module egr_bench #(
     @(posedge clk iff reg_rsp.ready);
     if (!reg_rsp.error) fail("write of a read-only register answered without error");
     reg_req <= '0;
+  endtask
+
+  // FIRST READ SLOTS
+  // Three 1 Gb/s express lanes wait with their first copies when the slots
+  // start: lane 2 with two cells, lanes 4 and 6 with one. Every slot must
+  // carry a request, the two-cell copy takes consecutive slots, and the other
+  // lanes follow round robin after the last lane served.
+  task automatic check_first_reads();
+    int unsigned cells_left[int unsigned];
+    int unsigned last_lane;
+    int unsigned burst_lane;
+    int unsigned burst_left;
+    int unsigned slots;
+    bit served_any;
+    while (offer(100, 11'(1) << 1, 0) == 0) @(posedge clk);
+    while (offer(60, 11'(1) << 2, 0) == 0) @(posedge clk);
+    while (offer(60, 11'(1) << 3, 0) == 0) @(posedge clk);
+    cells_left[2] = 2;
+    cells_left[4] = 1;
+    cells_left[6] = 1;
+    while (enq_pending.size() != 0) @(posedge clk);
+    repeat (64) @(posedge clk);
+    slots_on   = 1'b1;
+    served_any = 1'b0;
+    burst_left = 0;
+    burst_lane = 0;
+    last_lane  = 0;
+    slots      = 0;
+    while (cells_left.size() != 0 && slots < 16) begin
+      int unsigned lane;
+      int unsigned expected;
+      @(posedge clk);
+      if (!rd_slot) continue;
+      slots++;
+      if (!rd_req_valid) begin
+        fail($sformatf("read slot %0d offered no request while copies wait", slots));
+        continue;
+      end
+      lane = int'(rd_req_lane);
+      if (!cells_left.exists(lane)) begin
+        fail($sformatf("read slot %0d served lane %0d, which has no copy", slots, lane));
+        continue;
+      end
+      if (burst_left != 0) begin
+        expected = burst_lane;
+      end else if (!served_any) begin
+        expected = lane;
+      end else begin
+        // first waiting lane after the last one served, in cyclic order
+        expected = NUM_LANES;
+        for (int k = 1; k <= NUM_LANES; k++) begin
+          int unsigned candidate;
+          candidate = (last_lane + k) % NUM_LANES;
+          if (expected == NUM_LANES && cells_left.exists(candidate)) expected = candidate;
+        end
+      end
+      if (lane != expected)
+        fail($sformatf("read slot %0d served lane %0d, expected lane %0d", slots, lane, expected));
+      if (burst_left != 0) begin
+        burst_left--;
+      end else begin
+        served_any = 1'b1;
+        last_lane  = lane;
+        if (cells_left[lane] > 1) begin
+          burst_lane = lane;
+          burst_left = 1;
+        end
+      end
+      cells_left[lane]--;
+      if (cells_left[lane] == 0) cells_left.delete(lane);
+    end
+    if (cells_left.size() != 0) fail("first copies not read within 16 slots");
   endtask
 
   // Measured wire rate of one port and class between two cycles, in Mb/s.
@@ -761,6 +853,7 @@ module egr_bench #(
 
     case (SCENARIO)
       SCENARIO_RANDOM: begin
+        check_first_reads();
         set_lane_maps();
         fork
           random_traffic(700, 1'b1);

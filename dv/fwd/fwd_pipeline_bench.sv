@@ -823,6 +823,8 @@ module fwd_pipeline_bench #(
   endtask
 
   // REGISTERS
+  localparam bit [15:0] READ_ONLY_REGS[3] = '{16'h000, 16'h030, 16'h034};
+
   task automatic check_defaults();
     bit [31:0] rdata;
     bit error;
@@ -843,6 +845,19 @@ module fwd_pipeline_bench #(
     end
     reg_access(0, 16'h00C, 0, rdata, error);
     if (!error) fail("unmapped register answered without error");
+
+    // read-only registers refuse writes and keep their values
+    foreach (READ_ONLY_REGS[i]) begin
+      reg_access(1, READ_ONLY_REGS[i], 32'hFFFF_FFFF, rdata, error);
+      if (!error) fail($sformatf("write to read-only register %h answered without error",
+                                 READ_ONLY_REGS[i]));
+    end
+    reg_check(16'h000, 1, "status after a refused write");
+    reg_check(16'h030, 0, "FDB entries after a refused write");
+    reg_check(16'h034, 0, "CAM entries after a refused write");
+    reg_access(1, 16'h1004, 32'h0000_1234, rdata, error);
+    if (!error) fail("write outside the region answered without error");
+    reg_check(16'h004, 32'h88A8, "S-TPID after a refused write");
     reg_access(0, 16'h100 + 16'(4 * M_PORTS), 0, rdata, error);
     if (!error) fail("port register past the last port answered without error");
   endtask

@@ -718,6 +718,8 @@ module mac_bench #(
     @(posedge clk) rst_n <= 1'b1;
   endtask
 
+  localparam logic [15:0] READ_ONLY_WORDS[5] = '{16'h01C, 16'h100, 16'h104, 16'h110, 16'h180};
+
   task automatic scenario_registers();
     // Access in the first cycle after reset, then the reset values
     reg_expect(16'h000, 32'h0, "control reset value");
@@ -741,6 +743,41 @@ module mac_bench #(
       req.valid <= 1'b0;
       value = rsp.rdata;
     end
+
+    // Writes to read-only words are refused and change nothing
+    foreach (READ_ONLY_WORDS[i]) begin
+      logic [31:0] old_value;
+      bit refused;
+      reg_access(1'b0, READ_ONLY_WORDS[i], '0, old_value);
+      write_refused(READ_ONLY_WORDS[i], 32'hFFFF_FFFF, refused);
+      if (!refused)
+        fail($sformatf("write to read-only register %h answered without error",
+                       READ_ONLY_WORDS[i]));
+      // STATUS follows the port, so only the counters are compared
+      if (READ_ONLY_WORDS[i] != 16'h01C)
+        reg_expect(READ_ONLY_WORDS[i], old_value, "read-only register after a refused write");
+    end
+    begin
+      bit refused;
+      write_refused(16'h1004, 32'd64, refused);
+      if (!refused) fail("write outside the region answered without error");
+      reg_expect(16'h004, 32'd1522, "max length after a refused write");
+    end
+  endtask
+
+  // A write that must end with an error
+  task automatic write_refused(input logic [15:0] address, input logic [31:0] data,
+                               output bit refused);
+    req.valid <= 1'b0;
+    @(posedge clk);
+    req.valid <= 1'b1;
+    req.write <= 1'b1;
+    req.addr  <= address;
+    req.wdata <= data;
+    req.wstrb <= 4'hF;
+    do @(posedge clk); while (!rsp.ready);
+    refused = rsp.error;
+    req.valid <= 1'b0;
   endtask
 
   task automatic scenario_rx_good();

@@ -162,6 +162,14 @@ module tb_ts_fifo;
     end
     reg_access(1'b0, 16'h000, '0, value, error);
     check("status count", value & 32'h0000_FF03, 32'h0000_0A01);
+
+    // Writes to the entry words are refused and pop nothing
+    for (logic [15:0] address = 16'h010; address <= 16'h018; address += 16'h004) begin
+      reg_access(1'b1, address, 32'hFFFF_FFFF, value, error);
+      check($sformatf("write to read-only %h error", address), 32'(error), 32'h1);
+    end
+    reg_access(1'b0, 16'h000, '0, value, error);
+    check("status count after refused writes", value & 32'h0000_FF03, 32'h0000_0A01);
     while (expected.size() > 0) pop_and_check();
     repeat (3) @(posedge clk);
     if (irq_not_empty) begin

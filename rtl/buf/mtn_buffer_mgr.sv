@@ -223,8 +223,9 @@ module mtn_buffer_mgr
         prefer_rel_q <= drop_pop;
       end
 
+      // The sweep links one cell a cycle, and the count follows it.
       if (init_q) begin
-        free_count_q <= count_t'(N_CELLS);
+        free_count_q <= init_index_q + count_t'(1);
         fl_tail_q    <= cell_t'(N_CELLS - 1);
       end else begin
         free_count_q <= free_count_q - count_t'(pop) + splice_cells;

@@ -114,11 +114,13 @@ module mtn_store_regs
     return {3'b000, entries, 3'b000, cells};
   endfunction
 
+  // The counts only add up once the sweep has put every cell on the free
+  // list, so bit 1 stays low until then.
   always_comb begin
     hit   = 1'b1;
     rdata = '0;
     if (addr == ADDR_STATUS) begin
-      rdata = {29'd0, invariant_error_q, invariant_ok_i, init_done_i};
+      rdata = {29'd0, invariant_error_q, invariant_ok_i && init_done_i, init_done_i};
     end else if (addr == ADDR_FREE) begin
       rdata = 32'(free_count_i);
     end else if (addr == ADDR_FREE_LOW) begin
@@ -161,6 +163,13 @@ module mtn_store_regs
     end
   end
 
+  // READ-ONLY REGISTERS
+  logic read_only;
+
+  assign read_only = (addr == ADDR_FREE) || (addr == ADDR_RECV) || (addr == ADDR_HELD) ||
+      (addr == ADDR_CELL_POOL_USED) || (addr == ADDR_ENTRY_POOL_USED) ||
+      (addr[11:9] == ADDR_QUEUE_USE[11:9]) || (addr[11:9] == ADDR_RESERVE_USE[11:9]);
+
   // RESPONSE
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -169,7 +178,8 @@ module mtn_store_regs
       rdata_q <= '0;
     end else begin
       ready_q <= access;
-      error_q <= access && (!hit || (reg_req_i.addr[15:12] != 4'd0));
+      error_q <= access && (!hit || (reg_req_i.addr[15:12] != 4'd0) ||
+          (reg_req_i.write && read_only));
       rdata_q <= (access && !reg_req_i.write) ? rdata : '0;
     end
   end
@@ -181,7 +191,7 @@ module mtn_store_regs
   // WRITES AND COUNTERS
   // Counter registers are read-only except that any write clears them.
   logic write_ok;
-  assign write_ok = write && hit && (reg_req_i.addr[15:12] == 4'd0);
+  assign write_ok = write && hit && !read_only && (reg_req_i.addr[15:12] == 4'd0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -71,9 +71,11 @@ module mtn_fwd_regs #(
   logic         map_block;
   port_t        port_index;
   logic         port_ok;
+  logic         mapped;
+  logic         read_only;
 
   assign access = reg_req_i.valid && !reg_rsp_o.ready;
-  assign access_write = access && reg_req_i.write;
+  assign access_write = access && reg_req_i.write && mapped && !read_only;
   assign offset = reg_req_i.addr[11:0];
   assign wdata = reg_req_i.wdata;
   assign port_index = offset[2+:PORT_W];
@@ -82,25 +84,34 @@ module mtn_fwd_regs #(
   assign port_block = (offset[11:8] == REG_PORT_CFG[11:8]) && port_ok;
   assign map_block = (offset[11:8] == REG_PCP_MAP[11:8]) && port_ok;
 
-  logic        mapped;
   logic [31:0] rdata;
 
   always_comb begin
-    mapped = (reg_req_i.addr[15:12] == '0);
-    rdata  = '0;
+    mapped    = (reg_req_i.addr[15:12] == '0);
+    read_only = 1'b0;
+    rdata     = '0;
     unique case (offset)
-      REG_STATUS:             rdata[0] = init_done_i;
-      REG_S_TPID:             rdata[15:0] = s_tpid_o;
-      REG_LINK_LOCAL_TRAP:    rdata[15:0] = link_local_trap_o;
-      REG_UC_FLOOD_MASK:      rdata[N_PORTS-1:0] = uc_flood_mask_o[N_PORTS-1:0];
-      REG_MC_FLOOD_MASK:      rdata[N_PORTS-1:0] = mc_flood_mask_o[N_PORTS-1:0];
-      REG_BC_MASK:            rdata[N_PORTS-1:0] = bc_mask_o[N_PORTS-1:0];
-      REG_AGE_TIME:           rdata = age_time_o;
-      REG_AGE_PASSES:         rdata = age_passes_q;
-      REG_LEARN_QUEUE_DROPS:  rdata = learn_queue_drops_q;
-      REG_LEARN_FULL_DROPS:   rdata = learn_full_drops_q;
-      REG_FDB_ENTRIES:        rdata[12:0] = fdb_entries_i;
-      REG_STREAM_CAM_ENTRIES: rdata[5:0] = cam_entries_i;
+      REG_STATUS: begin
+        rdata[0]  = init_done_i;
+        read_only = 1'b1;
+      end
+      REG_S_TPID:            rdata[15:0] = s_tpid_o;
+      REG_LINK_LOCAL_TRAP:   rdata[15:0] = link_local_trap_o;
+      REG_UC_FLOOD_MASK:     rdata[N_PORTS-1:0] = uc_flood_mask_o[N_PORTS-1:0];
+      REG_MC_FLOOD_MASK:     rdata[N_PORTS-1:0] = mc_flood_mask_o[N_PORTS-1:0];
+      REG_BC_MASK:           rdata[N_PORTS-1:0] = bc_mask_o[N_PORTS-1:0];
+      REG_AGE_TIME:          rdata = age_time_o;
+      REG_AGE_PASSES:        rdata = age_passes_q;
+      REG_LEARN_QUEUE_DROPS: rdata = learn_queue_drops_q;
+      REG_LEARN_FULL_DROPS:  rdata = learn_full_drops_q;
+      REG_FDB_ENTRIES: begin
+        rdata[12:0] = fdb_entries_i;
+        read_only   = 1'b1;
+      end
+      REG_STREAM_CAM_ENTRIES: begin
+        rdata[5:0] = cam_entries_i;
+        read_only  = 1'b1;
+      end
       default: begin
         if (port_block) rdata = port_cfg_word(port_cfg_all[port_index]);
         else if (map_block) rdata[23:0] = pcp_map_all[port_index];
@@ -115,7 +126,7 @@ module mtn_fwd_regs #(
       reg_rsp_o <= '0;
     end else begin
       reg_rsp_o.ready <= access;
-      reg_rsp_o.error <= access && !mapped;
+      reg_rsp_o.error <= access && (!mapped || (reg_req_i.write && read_only));
       reg_rsp_o.rdata <= (access && mapped && !reg_req_i.write) ? rdata : '0;
     end
   end

@@ -76,6 +76,8 @@ module mtn_mac_counters
   logic     [           31:0]       wdata;
   logic     [           31:0]       rdata;
   logic                             known;
+  logic                             writable;
+  logic                             refused;
   logic                             clear;
   logic                             latch_rx_high;
   logic                             latch_tx_high;
@@ -141,10 +143,20 @@ module mtn_mac_counters
     end
   end
 
-  assign clear = accept && write && known && (address == ADDR_COUNTER_CLEAR) && wdata[0];
+  // WRITABLE WORDS
+  always_comb begin
+    writable = 1'b0;
+    unique case (address)
+      ADDR_CONTROL, ADDR_MAX_LENGTH, ADDR_PAUSE_QUANTA, ADDR_XOFF_THRESHOLD, ADDR_XON_THRESHOLD,
+          ADDR_SOURCE_LOW, ADDR_SOURCE_HIGH, ADDR_COUNTER_CLEAR:
+      writable = 1'b1;
+      default: writable = 1'b0;
+    endcase
+  end
 
-  // Writes to read-only words and reads of the clear word are accepted and
-  // have no effect, so only unmapped addresses answer with an error.
+  assign refused = !known || (write && !writable);
+  assign clear   = accept && write && !refused && (address == ADDR_COUNTER_CLEAR) && wdata[0];
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rsp_q             <= '0;
@@ -160,7 +172,7 @@ module mtn_mac_counters
       rsp_q <= '0;
       if (accept) begin
         rsp_q.ready <= 1'b1;
-        rsp_q.error <= !known;
+        rsp_q.error <= refused;
         rsp_q.rdata <= write ? 32'h0 : rdata;
         if (latch_rx_high) begin
           octets_high_q <= rx_octets_q[63:32];
@@ -168,7 +180,7 @@ module mtn_mac_counters
         if (latch_tx_high) begin
           octets_high_q <= tx_octets_q[63:32];
         end
-        if (write && known) begin
+        if (write && !refused) begin
           unique case (address)
             ADDR_CONTROL: begin
               pause_rx_enable_q <= wdata[0];

@@ -111,6 +111,8 @@ module mtn_ts_fifo
   logic            accept;
   logic     [11:0] address;
   logic            known;
+  logic            read_only;
+  logic            refused;
   logic     [31:0] rdata;
   reg_rsp_t        rsp_q;
   logic            held_valid_q;
@@ -124,11 +126,18 @@ module mtn_ts_fifo
   assign address = reg_req_i.addr[11:0];
 
   always_comb begin
-    known = (reg_req_i.addr[15:12] == '0);
-    rdata = '0;
+    known     = (reg_req_i.addr[15:12] == '0);
+    read_only = 1'b1;
+    rdata     = '0;
     unique case (address)
-      ADDR_STATUS:         rdata = {16'h0, 8'(fifo_count), 6'h0, overflow_q, fifo_valid};
-      ADDR_OVERFLOW_COUNT: rdata = overflow_count_q;
+      ADDR_STATUS: begin
+        rdata     = {16'h0, 8'(fifo_count), 6'h0, overflow_q, fifo_valid};
+        read_only = 1'b0;
+      end
+      ADDR_OVERFLOW_COUNT: begin
+        rdata     = overflow_count_q;
+        read_only = 1'b0;
+      end
       ADDR_ENTRY_POP: begin
         rdata = {
           fifo_valid,
@@ -144,15 +153,17 @@ module mtn_ts_fifo
           rdata = '0;
         end
       end
-      ADDR_ENTRY_NS:       rdata = held_valid_q ? 32'(held_ts_q.ns) : 32'h0;
-      ADDR_ENTRY_SEC:      rdata = held_valid_q ? {held_ts_q.epoch, held_ts_q.sec} : 32'h0;
-      default:             known = 1'b0;
+      ADDR_ENTRY_NS:  rdata = held_valid_q ? 32'(held_ts_q.ns) : 32'h0;
+      ADDR_ENTRY_SEC: rdata = held_valid_q ? {held_ts_q.epoch, held_ts_q.sec} : 32'h0;
+      default:        known = 1'b0;
     endcase
   end
 
   assign fifo_pop = accept && !reg_req_i.write && known && (address == ADDR_ENTRY_POP) && fifo_valid;
-  assign clear_sticky = accept && reg_req_i.write && (address == ADDR_STATUS) && reg_req_i.wdata[1];
-  assign clear_count = accept && reg_req_i.write && (address == ADDR_OVERFLOW_COUNT);
+  assign refused = !known || (reg_req_i.write && read_only);
+  assign clear_sticky = accept && reg_req_i.write && !refused && (address == ADDR_STATUS) &&
+      reg_req_i.wdata[1];
+  assign clear_count = accept && reg_req_i.write && !refused && (address == ADDR_OVERFLOW_COUNT);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -165,7 +176,7 @@ module mtn_ts_fifo
       rsp_q <= '0;
       if (accept) begin
         rsp_q.ready <= 1'b1;
-        rsp_q.error <= !known;
+        rsp_q.error <= refused;
         rsp_q.rdata <= reg_req_i.write ? 32'h0 : rdata;
         if (!reg_req_i.write && known && address == ADDR_ENTRY_POP) begin
           held_valid_q <= fifo_valid;
