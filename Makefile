@@ -6,29 +6,38 @@ VARIANTS := cell_switch drive_bridge
 
 include tools/tools.mk
 
-.PHONY: all ci lint test elab mutants model synth clean
+.PHONY: all ci lint test perf elab mutants model synth clean
 all: lint test elab
 
 # The CI entry point
-ci: lint test elab mutants
+ci: lint test elab perf mutants
 
 # TESTS
 # Every dv/<area>/tb_<name>.f is one self-checking test with top tb_<name>.
 # A test may set SEEDS_tb_<name> and DUT_tb_<name> (the module that starts
 # from a random state). A run passes when the simulator exits 0 and the log
 # holds the testbench's own "PASS tb_<name>" line.
-TEST_LISTS := $(sort $(wildcard dv/*/tb_*.f))
+ALL_LISTS := $(sort $(wildcard dv/*/tb_*.f))
+PERF_LISTS := $(foreach f,$(ALL_LISTS),$(if $(findstring /tb_perf_,$(f)),$(f)))
+TEST_LISTS := $(filter-out $(PERF_LISTS),$(ALL_LISTS))
 TEST_NAMES := $(basename $(notdir $(TEST_LISTS)))
+PERF_NAMES := $(basename $(notdir $(PERF_LISTS)))
 SEEDS ?= 1 2
 seeds_of = $(or $(SEEDS_$(1)),$(SEEDS))
-list_of = $(filter %/$(1).f,$(TEST_LISTS))
+list_of = $(filter %/$(1).f,$(ALL_LISTS))
 
 -include dv/*/tests.mk
 
-TEST_RUNS := $(foreach t,$(TEST_NAMES),$(foreach s,$(call seeds_of,$(t)),$(BUILD)/test/$(t).$(s).log))
+runs_of = $(foreach t,$(1),$(foreach s,$(call seeds_of,$(t)),$(BUILD)/test/$(t).$(s).log))
+TEST_RUNS := $(call runs_of,$(TEST_NAMES))
+PERF_RUNS := $(call runs_of,$(PERF_NAMES))
 
 test: $(TEST_RUNS)
 	@dv/scripts/summarize_tests $(BUILD)/test $(TEST_RUNS)
+
+# The full-size line-rate and latency runs (tb_perf_*) take minutes each.
+perf: $(PERF_RUNS)
+	@dv/scripts/summarize_tests $(BUILD)/test $(PERF_RUNS)
 
 $(BUILD)/test/%.log: FORCE
 	@mkdir -p $(dir $@)
