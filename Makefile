@@ -72,7 +72,8 @@ SLANG ?= slang
 LINT_RUNS := $(foreach v,$(VARIANTS),$(BUILD)/lint/$(v).verilator.log $(BUILD)/lint/$(v).slang.log)
 
 lint: $(LINT_RUNS)
-	@echo "lint: $(VARIANTS) clean"
+	@dv/sw/header_to_svh --check
+	@echo "lint: $(VARIANTS) clean, register header compiles and matches its include"
 
 $(BUILD)/lint/%.verilator.log: FORCE
 	@mkdir -p $(dir $@)

@@ -96,16 +96,22 @@
 #define MTN_DROP_FILTER 10u
 
 /* TIME UNIT REGION (MTN_TIME_BASE) */
+#include "mtn_regs_time.h"
 
 /* HOST TIMESTAMP FIFO REGION (MTN_TSFIFO_BASE) */
+#include "mtn_regs_tsfifo.h"
 
 /* FORWARDING REGION (MTN_FWD_BASE) */
+#include "mtn_regs_fwd.h"
 
 /* STORE REGION (MTN_STORE_BASE) */
+#include "mtn_regs_store.h"
 
 /* EGRESS REGION (MTN_EGRESS_BASE) */
+#include "mtn_regs_egress.h"
 
 /* STATISTICS REGION (MTN_STATS_BASE) */
+#include "mtn_regs_stats.h"
 #define MTN_STATS_CONTROL 0x000u
 #define MTN_STATS_COMMAND 0x004u
 #define MTN_STATS_STATUS 0x008u
@@ -144,5 +150,9 @@
 #define MTN_STATS_RECORD_PORT(streams, p) ((uint32_t)(streams) + (uint32_t)(p))
 
 /* LINE PORT REGIONS (MTN_PORT_BASE(p)) */
+#include "mtn_regs_port.h"
+
+/* HOST AXI4-STREAM METADATA */
+#include "mtn_regs_host.h"
 
 #endif /* MTN_REGS_H */

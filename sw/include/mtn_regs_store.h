@@ -1,0 +1,75 @@
+#ifndef MTN_REGS_STORE_H
+#define MTN_REGS_STORE_H
+
+#include <stdint.h>
+
+/* REGISTERS */
+#define MTN_STORE_STATUS 0x000u
+#define MTN_STORE_FREE_CELLS 0x004u
+#define MTN_STORE_FREE_LOW 0x008u
+#define MTN_STORE_RECV_CELLS 0x00Cu
+#define MTN_STORE_HELD_CELLS 0x010u
+#define MTN_STORE_CELL_POOL 0x014u
+#define MTN_STORE_CELL_POOL_USED 0x018u
+#define MTN_STORE_ENTRY_POOL 0x01Cu
+#define MTN_STORE_ENTRY_POOL_USED 0x020u
+#define MTN_STORE_SCHED 0x024u
+#define MTN_STORE_TRUNCATIONS 0x028u
+
+/* REGISTER ARRAYS */
+#define MTN_STORE_CELL_RESERVE(class) (0x040u + 4u * (uint32_t)(class))
+#define MTN_STORE_CELL_LIMIT(class) (0x060u + 4u * (uint32_t)(class))
+#define MTN_STORE_ENTRY_RESERVE(class) (0x080u + 4u * (uint32_t)(class))
+#define MTN_STORE_ENTRY_LIMIT(class) (0x0A0u + 4u * (uint32_t)(class))
+/* Port p from 0 to the host port, which is the last */
+#define MTN_STORE_DROPS(port, reason) (0x100u + 0x20u * (uint32_t)(port) + 4u * (uint32_t)(reason))
+#define MTN_STORE_QUEUE_USE(port, class) (0x400u + 4u * (8u * (uint32_t)(port) + (uint32_t)(class)))
+#define MTN_STORE_RESERVE_USE(port, class) (0x600u + 4u * (8u * (uint32_t)(port) + (uint32_t)(class)))
+
+/* RESET VALUES */
+#define MTN_STORE_RECV_CELLS_RESET 0x00000000u
+#define MTN_STORE_HELD_CELLS_RESET 0x00000000u
+#define MTN_STORE_CELL_POOL_USED_RESET 0x00000000u
+#define MTN_STORE_ENTRY_POOL_USED_RESET 0x00000000u
+#define MTN_STORE_SCHED_RESET 0x00000000u
+#define MTN_STORE_TRUNCATIONS_RESET 0x00000000u
+#define MTN_STORE_CELL_RESERVE_RESET 0x00000000u
+#define MTN_STORE_ENTRY_RESERVE_RESET 0x00000000u
+#define MTN_STORE_DROPS_RESET 0x00000000u
+#define MTN_STORE_QUEUE_USE_RESET 0x00000000u
+#define MTN_STORE_RESERVE_USE_RESET 0x00000000u
+#define MTN_STORE_CELL_POOL_RESET(cells, lanes) ((uint32_t)(cells) - (uint32_t)(lanes) - 4u)
+#define MTN_STORE_ENTRY_POOL_RESET(qentries) ((uint32_t)(qentries))
+#define MTN_STORE_CELL_LIMIT_RESET(cells) ((uint32_t)(cells))
+#define MTN_STORE_ENTRY_LIMIT_RESET(qentries) ((uint32_t)(qentries))
+
+/* FIELDS */
+#define MTN_STORE_STATUS_FREE_LIST_BUILT_MASK 0x00000001u
+#define MTN_STORE_STATUS_FREE_LIST_BUILT_SHIFT 0u
+#define MTN_STORE_STATUS_COUNTS_OK_MASK 0x00000002u
+#define MTN_STORE_STATUS_COUNTS_OK_SHIFT 1u
+#define MTN_STORE_STATUS_COUNTS_FAILED_MASK 0x00000004u
+#define MTN_STORE_STATUS_COUNTS_FAILED_SHIFT 2u
+
+/* Cell and entry counts are 13 bits wide */
+#define MTN_STORE_COUNT_MASK 0x00001FFFu
+
+#define MTN_STORE_QUEUE_USE_CELLS_MASK 0x00001FFFu
+#define MTN_STORE_QUEUE_USE_CELLS_SHIFT 0u
+#define MTN_STORE_QUEUE_USE_COPIES_MASK 0x1FFF0000u
+#define MTN_STORE_QUEUE_USE_COPIES_SHIFT 16u
+#define MTN_STORE_RESERVE_USE_CELLS_MASK 0x00001FFFu
+#define MTN_STORE_RESERVE_USE_CELLS_SHIFT 0u
+#define MTN_STORE_RESERVE_USE_ENTRIES_MASK 0x1FFF0000u
+#define MTN_STORE_RESERVE_USE_ENTRIES_SHIFT 16u
+
+/* Reasons of DROPS */
+#define MTN_STORE_DROP_RX_ERROR 0u
+#define MTN_STORE_DROP_PORT_RESET 1u
+#define MTN_STORE_DROP_NO_DEST 2u
+#define MTN_STORE_DROP_FILTER 3u
+#define MTN_STORE_DROP_CONGESTION 4u
+#define MTN_STORE_DROP_REFUSED 5u
+#define MTN_STORE_DROP_REASONS 6u
+
+#endif /* MTN_REGS_STORE_H */
