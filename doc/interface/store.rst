@@ -93,10 +93,15 @@ Every lane has a staging FIFO of 8 words in the core domain. A lane asks for
 a write slot when it holds a whole cell (four words) or the end of a frame,
 and only if the cell is admitted (see Admission). The arbiter decides in
 phase 3 for the slot that starts in the next cycle. It serves the express
-lanes first, round robin among them, then the preemptable lanes round
-robin, then the host lane. The lane that holds the slot in progress does
-not ask for the next one, so one lane gets at most every other slot, which
-is still twice the rate of a 10 Gb/s lane.
+lanes first, then the preemptable lanes, then the host lane. The express
+lanes and the preemptable lanes each have a round-robin pointer, which
+holds a port number and is reset to port 0. Within its group the arbiter
+grants the first asking lane at or above the pointer's port, wrapping from
+port N_LINE_PORTS - 1 to port 0, and then moves the group's pointer to the
+port after the granted one. A grant to the other group or to the host lane
+leaves the pointer where it is. The lane that holds the slot in progress
+does not ask for the next one, so one lane gets at most every other slot,
+which is still twice the rate of a 10 Gb/s lane.
 
 A slot writes the lane's words in phases 0 to 3 into the cell taken from the
 free list, and stops after the frame's last word. The first slot of a frame
@@ -509,3 +514,7 @@ nothing.
    * - ``tb_store_core_reset``
      - core reset in mid-traffic, an access in the first cycle after it,
        traffic after the free list is rebuilt
+   * - ``tb_store_arbiter``
+     - write-slot order over 300 batches of lanes released in the same
+       cycle: express before preemptable before host, and round robin within
+       each group from the pointer tracked across batches

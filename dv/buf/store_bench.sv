@@ -22,6 +22,7 @@ module store_bench
   localparam int ENTRIES = 5;
   localparam int CORE_RESET = 6;
   localparam int EXHAUST = 7;
+  localparam int ARBITER = 8;
 
   localparam int N_LANES = 2 * N_LINE_PORTS + 1;
   localparam int N_PORTS = N_LINE_PORTS + 1;
@@ -199,6 +200,7 @@ module store_bench
       RATE_64:   return 60;
       RATE_65:   return 65;
       RATE_1518: return 1514;
+      ARBITER:   return $urandom_range(49, 64);
       default: begin
         pick = $urandom_range(0, 99);
         if (pick < 35) return 60;
@@ -353,7 +355,150 @@ module store_bench
     return w;
   endfunction
 
+  // WRITE-SLOT ORDER
+  // Each lane of a batch is loaded with the first three words of a one-cell
+  // frame, and then every lane of the batch takes its last word in the same
+  // cycle. The lanes then ask for write slots together, and the header order
+  // must follow the arbiter's priority and round-robin rule.
+  localparam int ARBITER_BATCHES = 300;
+  localparam int BATCH_IDLE = 0;
+  localparam int BATCH_LOADING = 1;
+  localparam int BATCH_RELEASED = 2;
+  localparam int BATCH_GRANTING = 3;
+  int batch_state = BATCH_IDLE;
+  int batch_lanes[$];
+  int batch_frame[N_LANES];
+  int batch_wait = 0;
+  int batches_done = 0;
+  bit waiting[N_LANES];  // lanes of the batch not yet granted
+  int group_pointer[2] = '{-1, -1};  // express and preemptable, -1 until a grant
+  int grants_checked = 0;
+  int grants_wrapped = 0;  // grants that a fixed order from port 0 would not give
+
+  task automatic batch_step();
+    bit loaded;
+    int percent;
+    if (!running) return;
+    case (batch_state)
+      BATCH_IDLE: begin
+        if (unresolved != 0 || batches_done >= ARBITER_BATCHES) return;
+        if (batch_wait > 0) begin
+          batch_wait--;
+          return;
+        end
+        percent = (batches_done % 3 == 0) ? 90 : (batches_done % 3 == 1) ? 50 : 25;
+        while (batch_lanes.size() < 2) begin
+          batch_lanes.delete();
+          for (int l = 0; l < N_LANES; l++) begin
+            if ($urandom_range(0, 99) < percent) batch_lanes.push_back(l);
+          end
+        end
+        foreach (batch_lanes[i]) begin
+          int l;
+          l = batch_lanes[i];
+          batch_frame[l] = make_frame(l);
+          for (int w = 0; w < 3; w++) begin
+            mac_fifo[l].push_back(batch_frame[l]);
+            mac_word_index[l].push_back(w);
+          end
+          frames[batch_frame[l]].words_sent = 3;
+        end
+        batch_wait  = $urandom_range(1, 6);
+        batch_state = BATCH_LOADING;
+      end
+
+      BATCH_LOADING: begin
+        loaded = 1'b1;
+        foreach (batch_lanes[i]) if (mac_fifo[batch_lanes[i]].size() != 0) loaded = 1'b0;
+        if (!loaded) return;
+        if (batch_wait > 0) begin
+          batch_wait--;
+          return;
+        end
+        foreach (batch_lanes[i]) begin
+          int l;
+          l = batch_lanes[i];
+          mac_fifo[l].push_back(batch_frame[l]);
+          mac_word_index[l].push_back(3);
+          frames[batch_frame[l]].words_sent = 4;
+          waiting[l] = 1'b1;
+        end
+        batch_state = BATCH_RELEASED;
+      end
+
+      BATCH_RELEASED: begin
+        foreach (batch_lanes[i]) begin
+          if (mac_fifo[batch_lanes[i]].size() != 0)
+            fail($sformatf("lane %0d did not take its last word with the others", batch_lanes[i]));
+        end
+        batch_state = BATCH_GRANTING;
+      end
+
+      default: begin
+        foreach (batch_lanes[i]) if (waiting[batch_lanes[i]]) return;
+        batch_lanes.delete();
+        batches_done++;
+        batch_wait  = $urandom_range(0, 7);
+        batch_state = BATCH_IDLE;
+      end
+    endcase
+  endtask
+
+  // Express lanes before preemptable lanes before the host lane. Within a
+  // group, the first waiting port from the pointer upward, and the pointer
+  // moves to the port after the grant.
+  task automatic check_grant(int lane);
+    int group;
+    int want_group;
+    int port;
+    int want_port;
+    int lowest;
+    if (!waiting[lane]) begin
+      fail($sformatf("lane %0d granted a write slot before its batch was released", lane));
+      return;
+    end
+    group = (lane == HOST_LANE) ? 2 : lane % 2;
+    want_group = 2;
+    for (int p = 0; p < N_LINE_PORTS; p++) begin
+      if (waiting[2*p]) want_group = 0;
+      else if (waiting[2*p+1] && want_group == 2) want_group = 1;
+    end
+    waiting[lane] = 1'b0;
+    if (group != want_group) begin
+      fail($sformatf("lane %0d granted while a lane of a higher priority group waited", lane));
+      return;
+    end
+    if (group == 2) return;
+
+    port = lane / 2;
+    if (group_pointer[group] >= 0) begin
+      want_port = -1;
+      lowest = -1;
+      for (int i = 0; i < N_LINE_PORTS; i++) begin
+        int p;
+        p = (group_pointer[group] + i) % N_LINE_PORTS;
+        if ((waiting[2*p+group] || p == port) && want_port < 0) want_port = p;
+        if ((waiting[2*i+group] || i == port) && lowest < 0) lowest = i;
+      end
+      grants_checked++;
+      if (want_port != lowest) grants_wrapped++;
+      if (port != want_port)
+        fail($sformatf(
+             "%s lane of port %0d granted, the pointer at port %0d gives port %0d",
+             group == 0 ? "express" : "preemptable",
+             port,
+             group_pointer[group],
+             want_port
+             ));
+    end
+    group_pointer[group] = (port + 1) % N_LINE_PORTS;
+  endtask
+
   task automatic wire_step();
+    if (SCENARIO == ARBITER) begin
+      batch_step();
+      return;
+    end
     for (int p = 0; p < N_PORTS; p++) begin
       int lane;
       int cost;
@@ -470,6 +615,7 @@ module store_bench
         if (f.lane != HOST_LANE && hdr.ts != f.ts) fail($sformatf("frame %0d header ts", id));
         if (f.lane == HOST_LANE && hdr.host != f.meta) fail($sformatf("frame %0d host meta", id));
         frames[id].hdr_seen = 1'b1;
+        if (SCENARIO == ARBITER) check_grant(f.lane);
         frames[id].head = hdr.head;
         if (f.lane == HOST_LANE) frames[id].ts = hdr.ts;
         head_owner[int'(hdr.head)] = id;
@@ -1024,6 +1170,7 @@ module store_bench
       default: frames_limit = 800;
     endcase
     if (SCENARIO inside {RATE_64, RATE_65, RATE_1518}) port_rate[N_LINE_PORTS] = 0;
+    if (SCENARIO == ARBITER) foreach (port_rate[p]) port_rate[p] = 0;
     // a 1 Gb/s port sends a tenth of the frames of a 10 Gb/s port in the same time
     for (int p = 0; p < N_PORTS; p++) begin
       port_limit[p] = (p < N_GMII) ? frames_limit / 10 : (p < N_LINE_PORTS) ? frames_limit :
@@ -1142,6 +1289,16 @@ module store_bench
         running = 1'b1;
         repeat (3000) @(posedge clk);
         wait_drained(400000);
+      end
+      ARBITER: begin
+        wait (batches_done >= ARBITER_BATCHES);
+        wait_drained(100000);
+        $display("%s: %0d batches, %0d grants checked, %0d not to the lowest port", NAME,
+                 batches_done, grants_checked, grants_wrapped);
+        if (grants_checked < 4 * ARBITER_BATCHES)
+          fail("too few grants were checked against a known pointer");
+        if (grants_wrapped < ARBITER_BATCHES)
+          fail("too few grants where round robin differs from a fixed order");
       end
       default: begin
         wait_drained(600000);
