@@ -24,10 +24,12 @@ SYN_LIBS ?= $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
   $(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
   $(ASAP7_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
   $(ASAP7_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
-  $(wildcard $(ASAP7_LIB_DIR)/fakeram7_*.lib $(ASAP7_LIB_DIR)/fakeregfile_*.lib)
+  $(wildcard $(ASAP7_LIB_DIR)/fakeram*.lib $(ASAP7_LIB_DIR)/fakeregfile_*.lib)
 
 # $(call syn_run,TOP,SDC,FILELIST,OUTDIR)
-syn_run = $(SYN) --top $(1) $(foreach l,$(SYN_LIBS),--lib $(l)) --sdc $(2) \
-  --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
-  --same-polarity --threads 8 -D MTN_ASAP7_MACROS -F $(3) \
-  -o $(4)/netlist.v --stat $(4)/cells.txt > $(4)/synth.log 2>&1
+# SYN_HIERARCHY=units keeps every module, to count cells and area by unit;
+# the timing of such a run is not used.
+SYN_THREADS ?= 8
+SYN_HIERARCHY ?= flat
+syn_run = $(SYN) tools/synth.tcl $(1) $(2) $(3) $(4) $(SYN_THREADS) $(SYN_HIERARCHY) $(SYN_LIBS) \
+  > $(4)/synth.log 2>&1
