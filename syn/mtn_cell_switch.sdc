@@ -30,8 +30,14 @@ set_output_delay -clock core -max [expr {0.4 * $core_period}] $core_outputs
 set_output_delay -clock core -min [expr {-0.05 * $core_period}] $core_outputs
 
 # GMII: receive data against each port's rx clock, transmit against the reference
+# The netlist flattens packed 2-D ports, so port p owns bits 8p to 8p+7 of
+# gmii_rxd_i and 64x to 64x+63 of xgmii_rxd_i.
 for {set p 0} {$p < 8} {incr p} {
-  set rx_pins [get_ports "gmii_rxd_i[$p]* gmii_rx_dv_i[$p] gmii_rx_er_i[$p]"]
+  set rx_names [list "gmii_rx_dv_i[$p]" "gmii_rx_er_i[$p]"]
+  for {set b [expr {8 * $p}]} {$b < 8 * $p + 8} {incr b} {
+    lappend rx_names "gmii_rxd_i[$b]"
+  }
+  set rx_pins [get_ports $rx_names]
   set_input_delay -clock gmii_rx$p -max [expr {0.5 * $gmii_period}] $rx_pins
   set_input_delay -clock gmii_rx$p -min [expr {0.05 * $gmii_period}] $rx_pins
 }
@@ -41,7 +47,14 @@ set_output_delay -clock gmii_tx -min [expr {-0.05 * $gmii_period}] $gmii_tx_pins
 
 # XGMII
 for {set x 0} {$x < 2} {incr x} {
-  set rx_pins [get_ports "xgmii_rxd_i[$x]* xgmii_rxc_i[$x]*"]
+  set rx_names {}
+  for {set b [expr {64 * $x}]} {$b < 64 * $x + 64} {incr b} {
+    lappend rx_names "xgmii_rxd_i[$b]"
+  }
+  for {set b [expr {8 * $x}]} {$b < 8 * $x + 8} {incr b} {
+    lappend rx_names "xgmii_rxc_i[$b]"
+  }
+  set rx_pins [get_ports $rx_names]
   set_input_delay -clock xgmii_rx$x -max [expr {0.5 * $xgmii_period}] $rx_pins
   set_input_delay -clock xgmii_rx$x -min [expr {0.05 * $xgmii_period}] $rx_pins
 }
@@ -51,3 +64,6 @@ set_output_delay -clock xgmii_tx -min [expr {-0.05 * $xgmii_period}] $xgmii_tx_p
 
 # Resets and the capture inputs are asynchronous and synchronized inside.
 set_false_path -from [get_ports {rst_ni gmii_rx_rst_ni* gmii_tx_rst_ni* xgmii_rx_rst_ni* xgmii_tx_rst_ni* capture_i*}]
+
+# Wide nets are buffered in synthesis as they will be in layout.
+set_max_fanout 24 [current_design]
