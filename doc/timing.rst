@@ -1,0 +1,284 @@
+Timing at 360 MHz
+=================
+
+We synthesize the whole cell switch (``mtn_cell_switch``) flat, with the
+ASAP7 RVT standard cells at the slow corner (SS) and the platform's SRAM and
+register-file macros, which the RAM wrapper selects when
+``MTN_ASAP7_MACROS`` is defined. The clocks and port delays are those of
+``syn/mtn_cell_switch.sdc``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Clock
+     - Period (ps)
+     - Contents
+   * - ``core``
+     - 2,778
+     - Everything between the lane FIFOs, host ports, registers, time master
+   * - ``gmii_rx0`` to ``gmii_rx7``
+     - 8,000
+     - Receive side of each 1G port
+   * - ``xgmii_rx0``, ``xgmii_rx1``
+     - 6,400
+     - Receive side of each 10G port
+   * - ``gmii_tx``, ``xgmii_tx``
+     - 8,000, 6,400
+     - Transmit side of the 1G and 10G ports
+
+Every port bit has a minimum and a maximum delay against the clock of its
+interface, except the resets and the capture inputs, which are asynchronous.
+The clock groups are asynchronous to each other, since every crossing goes
+through a synchronizer or a Gray-coded FIFO. Synthesis is set to build the
+buffer trees of wide nets into the netlist, under a fan-out limit of 24.
+
+``make synth`` runs synthesis and prints the figures below. It took 9 to 16
+minutes on 8 cores and up to 5 GB of memory. The tools and their settings are
+described in ``tools/README.rst``.
+
+Method
+------
+
+Synthesis gives two figures, and we report both:
+
+* The estimate of the layout counts wires by a rough placement, the clock
+  tree and the port buffers. Synthesis sizes every path to just meet the
+  clock under this estimate and trades the rest of the time for area.
+* The timing of the written netlist takes ideal clocks and wires by fan-out
+  alone. It is stricter on paths that synthesis sized tightly, so we use it to
+  list the paths that are closest to the clock.
+
+Results
+-------
+
+The netlist has 1,348,035 cells, of which 338,660 are flops, and an area of
+485,622 um2. By the estimate of the layout every clock is met, and the
+least slack is 77 ps on the core clock, in the store's commit stage.
+
+The timing of the netlist by clock follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Clock
+     - Endpoints
+     - Failing
+     - Worst slack (ps)
+   * - ``core``
+     - 445,190
+     - 0
+     - 85
+   * - ``gmii_rx0`` to ``gmii_rx7``
+     - 9,527 each
+     - 0
+     - 1,570 (``gmii_rx1``)
+   * - ``xgmii_rx0``
+     - 9,869
+     - 4
+     - -128
+   * - ``xgmii_rx1``
+     - 9,869
+     - 0
+     - 78
+   * - ``gmii_tx``
+     - 79,070
+     - 0
+     - 1,606
+   * - ``xgmii_tx``
+     - 20,552
+     - 0
+     - 88
+   * - Output ports, all clocks
+     - 342
+     - 0
+     - 845
+
+The paths with the least slack by the estimate are these.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Slack (ps)
+     - Start
+     - End
+   * - 77
+     - ``u_store.u_commit.selected_q``
+     - ``u_store.u_commit.ft_entry_o[17]``
+   * - 120
+     - ``u_time.u_clock.apply_q``
+     - ``u_time.u_clock.ns_q[29]``
+   * - 296
+     - ``u_egress.u_host_tx.state_q[0]``
+     - ``m_axis_tkeep_o[5]``
+   * - 609
+     - ``s_axis_tkeep_i[1]``
+     - ``u_egress.u_host_rx.host_word_o[195]``
+
+Area by unit
+------------
+
+The area comes from a second run that keeps every module, so that cells
+can be counted by unit. Its total differs from the flat run by under 0.3%.
+Cell counts are per instance.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Instances
+     - Cells each
+     - Area in all (um2)
+     - Macros
+   * - Store (``mtn_store``)
+     - 1
+     - 152,165
+     - 129,573
+     - 256 fakeram7_256x32, 67 fakeregfile_128x64
+   * - 1G port (``mtn_port``)
+     - 8
+     - 89,750
+     - 106,913
+     - none
+   * - 10G port (``mtn_port``)
+     - 2
+     - 91,329
+     - 27,481
+     - none
+   * - Statistics (``mtn_stats``)
+     - 1
+     - 26,926
+     - 86,591
+     - 140 fakeram7_256x32, 126 fakeregfile_128x64
+   * - Egress (``mtn_egress``)
+     - 1
+     - 204,782
+     - 68,998
+     - 131 fakeregfile_128x64, 4 fakeregfile_32x46
+   * - Forwarding (``mtn_fwd_pipeline``)
+     - 1
+     - 60,473
+     - 63,278
+     - 160 fakeram7_256x32
+   * - Time (``mtn_time_unit``)
+     - 1
+     - 13,415
+     - 2,243
+     - none
+   * - Host timestamp FIFO (``mtn_ts_fifo``)
+     - 1
+     - 1,887
+     - 640
+     - 4 fakeregfile_32x46
+   * - Registers (``mtn_regs``)
+     - 1
+     - 2,410
+     - 425
+     - none
+
+The 888 macros take 281,076 um2, which is 58% of the area. The ports are
+mostly flops: their line-side FIFOs are flop arrays, and the largest (a tx
+lane FIFO of 32 words of 198 bits, 6,336 bits) is above the 4,096-bit limit
+up to which synthesis builds memories from flops by default. We raised that
+limit to 8,192 bits. Only these FIFOs use it, because every other array over
+4,096 bits goes through the RAM wrapper.
+
+Failing paths
+-------------
+
+The table lists every path that failed the timing of the netlist in the
+runs of this note, before and after the fix below. Names are below
+``u_core``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Clock
+     - Start
+     - End
+     - Slack (ps)
+     - Unit
+     - Fix
+   * - ``core``
+     - ``u_egress.u_scheduler.g_cbs[68].u_cbs.charge_q``
+     - ``u_egress.u_scheduler.g_cbs[68].u_cbs.credit_q[39]``
+     - -62, 28 endpoints in 15 shapers
+     - Egress
+     - Made, now met
+   * - ``xgmii_rx0``
+     - ``g_port[8].u_port.u_rx_time.time_q[17]``
+     - ``g_port[8].u_port.u_rx_time.time_q[109]``
+     - -128, 4 endpoints
+     - Time replica in the port
+     - Planned, below
+   * - ``core``
+     - ``g_port[0].u_port.u_rx_counts.u_sync.dst_valid_q``
+     - ``g_port[0].u_port.u_counters.rx_octets_q[63]``
+     - -16 in one run, met in the last
+     - MAC counters
+     - Planned, below
+
+The time replica of port 8 misses by 128 ps at a period of 6,400 ps, so its
+logic is about 6.5 ns deep. The replica of port 9 meets by only 78 ps, so
+the path is tight on both 10G ports rather than faulty on one.
+
+Fixes
+-----
+
+* Egress, credit-based shaper (``mtn_cbs``). The credit loop added either
+  the idle slope or the idle slope less the pending charge, chosen by
+  ``charge_q``. Synthesis merged the two sums into one adder with a
+  multiplexed operand, so ``charge_q`` and its buffer tree came before the
+  carry chain. The addend is now chosen a cycle earlier into ``step_q``,
+  which replaces ``delta_q``, so the adder starts on flops. No flop was
+  added. After the fix no core endpoint fails, and the core clock meets by
+  85 ps in the timing of the netlist. The credit is the same in every cycle,
+  except that a new idle slope now applies one cycle later, as the clamp
+  bounds already did (see the credit-based shaper in the egress
+  interface). The egress tests give the
+  same shaped rates as before.
+* Time replica (``mtn_time_replica``, not changed here). The path adds the
+  line period to the fraction and nanoseconds, wraps the nanoseconds at
+  10^9 with a carry into the 48-bit seconds, and then compares the result
+  (``next_slow``) with the received estimate over 110 bits to choose the
+  next time. We suggest keeping ``sec + 1`` and a nanosecond wrap flag in
+  registers prepared a cycle ahead, and comparing the estimate with a
+  registered copy of the half-rate time, so that the adder and the compare
+  no longer follow each other.
+* MAC counters (``mtn_mac_counters``, not changed here). The 64-bit octet
+  counter adds the synchronized octet count in the same cycle in which the
+  synchronizer presents it. We suggest registering the count once after the
+  synchronizer, or splitting the counter into two 32-bit halves with a
+  registered carry.
+* Store commit (``mtn_commit``, not changed here). It has the least slack
+  by the estimate (77 ps) from the lane selection to the frame-table entry.
+  Commit takes a frame every two cycles, so the entry can be built in the
+  cycle after the selection.
+
+Notes
+-----
+
+* Where synthesis leaves the trees of wide nets to layout, the timing of
+  the netlist shows about 10,000 failing core endpoints (worst -1,703 ps,
+  from commit to the 33 rows of the queue-entry RAM) that are only
+  unbuffered nets. The estimate counted those trees and called the clock
+  met in both cases.
+* The run that keeps every module times each module against budgets at
+  its ports and shows a miss of 83 ps from ``u_regs.access_req_q`` to the
+  register ports of the MACs. That path has no such budget in the flat run,
+  so we do not count it.
+* The queue-entry RAM has 4,184 rows (4,096 entries and one empty tail per
+  queue), so the wrapper builds it of 33 rows of macros, and every write
+  data and address bit drives 33 macros. A depth of 4,096 would save a row.
+* 888 macros will be a burden for placement. The 4,096 x 128 cell buffer
+  banks alone are 256 macros of 256 x 32.
+* The other units were being changed while we ran synthesis, so the figures
+  hold for the tree of the last run only.
+
+Not run
+-------
+
+* Layout, so no timing after clock tree synthesis and routing. The estimate
+  is known to differ from a layout by a few percent either way.
+* Hold timing and the fast corner. Synthesis times setup at one corner only.
+* Equivalence of the netlist with the RTL and a simulation of the netlist.
+* The drive bridge.
