@@ -34,11 +34,11 @@ module mtn_cbs #(
   credit_t lo_limit;
   credit_t hi_start_q;  // credit at or above which one more accrual clamps
   credit_t zero_start_q;  // minus one accrual: empty queue, credit rises to 0
-  credit_t delta_q;  // accrual minus charge of the pending charge
+  credit_t step_q;  // accrual, less the pending charge if there is one
   credit_t lo_start_q;  // credit below which the pending charge clamps
   logic    charge_q;
   credit_t charge_amount;
-  credit_t charged;
+  credit_t stepped;
 
   assign idle = credit_t'({{(CREDIT_W - 32) {1'b0}}, idle_slope_i});
   assign hi_limit = credit_t'({hi_credit_i, {FRAC_W{1'b0}}});
@@ -47,24 +47,25 @@ module mtn_cbs #(
 
   // PRECOMPUTED BOUNDS
   // Every clamp compares the current credit with a value prepared a cycle
-  // earlier, so the loop holds only one adder and a compare beside it.
+  // earlier, and the addend is chosen a cycle earlier too, so the loop holds
+  // one adder on flop outputs and a compare beside it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hi_start_q   <= '0;
       zero_start_q <= '0;
-      delta_q      <= '0;
+      step_q       <= '0;
       lo_start_q   <= '0;
       charge_q     <= 1'b0;
     end else begin
       hi_start_q   <= hi_limit - idle;
       zero_start_q <= -idle;
       charge_q     <= charge_valid_i && enable_i;
-      delta_q      <= idle - charge_amount;
+      step_q       <= (charge_valid_i && enable_i) ? idle - charge_amount : idle;
       lo_start_q   <= lo_limit - idle + charge_amount;
     end
   end
 
-  assign charged = credit_q + delta_q;
+  assign stepped = credit_q + step_q;
 
   // CREDIT UPDATE
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -73,13 +74,13 @@ module mtn_cbs #(
     end else if (!enable_i) begin
       credit_q <= '0;
     end else if (charge_q) begin
-      credit_q <= (credit_q < lo_start_q) ? lo_limit : charged;
+      credit_q <= (credit_q < lo_start_q) ? lo_limit : stepped;
     end else if (backlog_i) begin
-      credit_q <= (credit_q >= hi_start_q) ? hi_limit : credit_q + idle;
+      credit_q <= (credit_q >= hi_start_q) ? hi_limit : stepped;
     end else if (credit_q >= zero_start_q) begin
       credit_q <= '0;
     end else begin
-      credit_q <= credit_q + idle;
+      credit_q <= stepped;
     end
   end
 
