@@ -93,6 +93,9 @@ sending, so the send slope needs no register. The charge is taken when the
 copy is selected, which is ahead of the wire by what the transmit FIFO
 holds. A disabled shaper holds its credit at zero.
 
+The shaper prepares its addend and its clamp bounds one cycle ahead, so a
+new idle slope is used from the second cycle after ``IDLE_SLOPE`` takes it.
+
 Projection of selected bytes
 ----------------------------
 
@@ -216,6 +219,18 @@ statistics event:
   host_tagged=1, the port, the copy's tag in ``seq_id_or_tag`` and the
   egress timestamp.
 * ``sent=0`` gives ``STAT_EGRESS_DROP`` with reason port reset.
+
+Since a lane reads the first cell of a copy only while its pending FIFO has
+a free entry, the FIFO never overflows. The check is made from the cycle
+after the copy is loaded, never from the state of the copy before it. The
+copies pending on a lane are those in its transmit FIFO (at most 8, since a
+copy takes at least 4 of the 32 words), those inside the MAC (at most 4) and
+those whose records are on their way back. When these reach 8 the lane
+waits for a record before it starts the next copy.
+
+A record that finds its lane's pending FIFO empty is taken and dropped with
+no event, so a stray record never counts against a stream or pops a later
+copy. The MAC returns no such record, and an assertion flags one.
 
 Every egress event carries the copy's stream and ingress timestamp. At most
 one event leaves per cycle, taken in this order: a copy aborted by a tx

@@ -2,7 +2,7 @@
 
 module egr_bench #(
     parameter string NAME = "tb_egress",
-    parameter int unsigned SCENARIO = 0  // 0 random, 1 tx resets, 2 shapers, 3 read underrun
+    parameter int unsigned SCENARIO = 0  // 0 random, 1 tx resets, 2 shapers, 3 read underrun, 4 pending
 );
 
   import mtn_pkg::*;
@@ -12,6 +12,7 @@ module egr_bench #(
   localparam int unsigned SCENARIO_RESETS = 1;
   localparam int unsigned SCENARIO_SHAPERS = 2;
   localparam int unsigned SCENARIO_UNDERRUN = 3;
+  localparam int unsigned SCENARIO_PENDING = 4;
   localparam int unsigned NUM_PORTS = NUM_LINE + 1;
   localparam int unsigned NUM_LANES = 2 * NUM_LINE + 1;
   localparam int unsigned HOST_LANE = 2 * NUM_LINE;
@@ -138,6 +139,7 @@ module egr_bench #(
   logic [NUM_LINE-1:0] reset_request = '0;
   int unsigned reset_cycles = 200;
   int unsigned discard_percent = 0;
+  logic record_hold = 1'b0;
 
   for (genvar p = 0; p < NUM_LINE; p++) begin : g_link
     egr_link_model #(
@@ -158,6 +160,7 @@ module egr_bench #(
         .reset_request_i  (reset_request[p]),
         .reset_cycles_i   (reset_cycles),
         .discard_percent_i(discard_percent),
+        .record_hold_i    (record_hold),
         .cycle_i          (cycle)
     );
   end
@@ -953,6 +956,43 @@ module egr_bench #(
         $display(
             "%s: lowest tx FIFO level while a frame was on the wire: port 9 preemptable %0d, port 8 express %0d words",
             NAME, g_link[9].u_link.minimum_level[1], g_link[8].u_link.minimum_level[0]);
+      end
+
+      SCENARIO_PENDING: begin
+        int unsigned full_cycles[2];
+        // Records are held back while short copies keep coming to most line
+        // ports, so that pending FIFOs fill. The copies come in sparse
+        // bursts to empty queues, so they load at every phase of the read
+        // slots, also while their lane's pending FIFO is full.
+        full_cycles = '{0, 0};
+        fork
+          for (int f = 0; f < 90; f++) begin
+            logic [NUM_PORTS-1:0] ports;
+            ports = 11'b011_1111_1110 & 11'($urandom_range(1, 2047));
+            ports[1] = 1'b1;
+            ports[8] = 1'b1;
+            while (offer($urandom_range(60, 100), ports, 0) == 0) @(posedge clk);
+            repeat ($urandom_range(100, 400)) @(posedge clk);
+          end
+          begin
+            for (int h = 0; h < 5; h++) begin
+              int unsigned hold_cycles;
+              hold_cycles = $urandom_range(3000, 6000);
+              record_hold <= 1'b1;
+              repeat (hold_cycles) begin
+                @(posedge clk);
+                if (dut.u_tx_tracker.pending_full_o[16]) full_cycles[0]++;
+                if (dut.u_tx_tracker.pending_full_o[2]) full_cycles[1]++;
+              end
+              record_hold <= 1'b0;
+              repeat ($urandom_range(20, 400)) @(posedge clk);
+            end
+          end
+        join
+        wait_drained(1_500_000);
+        $display("%s: cycles with a full pending FIFO: port 8 %0d, port 1 %0d", NAME,
+                 full_cycles[0], full_cycles[1]);
+        if (full_cycles[0] == 0 || full_cycles[1] == 0) fail("a pending FIFO never filled");
       end
 
       default: fail("unknown scenario");

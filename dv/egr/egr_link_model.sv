@@ -20,6 +20,7 @@ module egr_link_model #(
     input  logic                           reset_request_i,    // start a tx reset
     input  int unsigned                    reset_cycles_i,
     input  int unsigned                    discard_percent_i,  // records with sent=0
+    input  logic                           record_hold_i,      // keep records back
     input  longint unsigned                cycle_i
 );
 
@@ -226,7 +227,7 @@ module egr_link_model #(
           idle_until = position + 12.0;
         end
       end
-      txrec_valid_o <= (records.size() != 0);
+      txrec_valid_o <= (records.size() != 0) && !record_hold_i;
       txrec_o <= (records.size() != 0) ? records[0] : '0;
       for (int l = 0; l < 2; l++) begin
         txl_ready_o[l] <= active && (fifo[l].size() < TX_DEPTH - 1);

@@ -367,5 +367,6 @@ module mtn_egress #(
   end
 
   `MTN_ASSERT_NEVER(TxFifoRefused, |(txl_valid_o & ~txl_ready_i & lane_active), clk_i, rst_ni)
+  `MTN_ASSERT_NEVER(EventBeforeReady, (sev_valid_o || tsev_valid_o) && !core_ready_i, clk_i, rst_ni)
 
 endmodule

@@ -159,8 +159,12 @@ module mtn_read_engine #(
         end
         low_water = (32'(port_of(l)) >= N_GMII) ? LEVEL_W'(LOW_WATER_XGMII) :
             LEVEL_W'(LOW_WATER_GMII);
+        // A copy loaded in this cycle is judged in the next one, because
+        // started_q, req_bytes_q and the pending check still describe the
+        // copy before it.
         space_ok_q[l] <= !free[LEVEL_W-1] && (free >= need + LEVEL_W'(SPACE_LAG)) &&
-            (started_q[l] || !pending_full_i[l]);
+            (started_q[l] || !pending_full_i[l]) &&
+            !(deq_copy_valid_i && (32'(load_lane_q) == l));
         urgent_q[l] <= line_lane && started_q[l] && (req_bytes_q[l] != '0) &&
             (free[LEVEL_W-1] || (level < low_water));
       end
@@ -420,6 +424,8 @@ module mtn_read_engine #(
   `MTN_ASSERT_NEVER(TooManyCellsOut, grant && (cells_out_q[grant_lane] == 2'd2), clk_i, rst_ni)
   `MTN_ASSERT_NEVER(PendingOverflow, pend_valid_o && pending_full_i[pend_lane_o[LANE_INDEX_W-1:0]],
                     clk_i, rst_ni)
+  `MTN_ASSERT_NEVER(StartWithPendingFull,
+                    grant && !started_q[grant_lane] && pending_full_i[grant_lane], clk_i, rst_ni)
   `MTN_COVER(BurstServed, burst_active_q && grant && (grant_tier == 3'(TIER_BURST)), clk_i, rst_ni)
   `MTN_COVER(UrgentServed, grant && (grant_tier == 3'(TIER_URGENT_XGMII)), clk_i, rst_ni)
 

@@ -72,6 +72,7 @@ module mtn_tx_tracker #(
   logic                                                           rec_any;
   logic                 [          PORT_INDEX_W-1:0]              rec_port;
   logic                                                           rec_take;
+  logic                                                           rec_known;
   logic                                                           rec_tier;
   logic                 [$clog2(NUM_LINE_LANES)-1:0]              rec_lane;
 
@@ -165,8 +166,12 @@ module mtn_tx_tracker #(
       .grant_tier_o (rec_tier)
   );
 
-  assign rec_take = rec_any && !drop_valid_i && !walk_pop;
-  assign rec_lane = {rec_port, txrec_i[rec_port].preempt};
+  assign rec_take  = rec_any && !drop_valid_i && !walk_pop;
+  assign rec_lane  = {rec_port, txrec_i[rec_port].preempt};
+
+  // A record with no pending copy is taken and dropped without an event, so
+  // that a stale record can never count against a stream or pop a later copy.
+  assign rec_known = rec_take && pend_valid[rec_lane];
 
   always_comb begin
     txrec_ready_o = '0;
@@ -175,7 +180,7 @@ module mtn_tx_tracker #(
     if (walk_pop) begin
       pend_pop[walk_lane] = 1'b1;
     end
-    if (rec_take) begin
+    if (rec_known) begin
       pend_pop[rec_lane] = 1'b1;
     end
   end
@@ -206,7 +211,7 @@ module mtn_tx_tracker #(
       ev.reason = mtn_pkg::DROP_PORT_RESET;
       ev.port = mtn_pkg::port_t'(walk_port);
       ev.ingress_ts = copy.ingress_ts;
-    end else if (rec_take) begin
+    end else if (rec_known) begin
       copy = pend_head[rec_lane];
       ev.port = mtn_pkg::port_t'(rec_port);
       ev.ingress_ts = copy.ingress_ts;
@@ -224,7 +229,7 @@ module mtn_tx_tracker #(
         ev.kind   = mtn_pkg::STAT_EGRESS_DROP;
         ev.reason = mtn_pkg::DROP_PORT_RESET;
       end
-    end else if (host_sent_valid_i) begin
+    end else if (host_sent_valid_i && !rec_take) begin
       copy = host_sent_copy_i;
       ev.kind = mtn_pkg::STAT_SENT;
       ev.reason = mtn_pkg::DROP_NONE;
