@@ -446,10 +446,20 @@ Resets
 - Core reset: the registers and counters return to their reset values. The
   lane FIFOs flush on both sides. The receive MAC drops the frame in progress
   and every frame that starts until the FIFOs are back in service and the
-  core is ready, counting each as a not-ready drop after the reset. The
-  transmit MAC finishes nothing from the flushed tx lanes and sends idle.
-  Increments gathered in the line domains are kept and counted after the
-  reset. Register accesses are answered from the first cycle after reset.
+  core is ready, counting each as a not-ready drop after the reset.
+  Register accesses are answered from the first cycle after reset.
+- Core reset, transmit side: the MAC takes no further word from the tx
+  lanes once the record FIFO leaves service, a few tx clocks after the reset
+  is asserted. A frame on the wire that still needs words ends like an
+  underrun (GMII ``tx_er`` and a wrong FCS, XGMII an error character and a
+  terminate) and counts in ``TX_UNDERRUNS``. A frame already in its padding
+  or FCS is finished. No tx record returns for any copy taken before the
+  reset, because the core no longer knows it. The MAC sends idle, with no
+  PAUSE frame, until both tx lanes have flushed, the record FIFO is back in
+  service and the core is ready, and then starts with the first word of the
+  next copy.
+- Increments gathered in the line domains during a core reset are kept and
+  counted after it.
 - rx reset: the frame on the wire is lost and not counted. The rx lane FIFOs
   flush, and ``rx_flush_o`` pulses once in the core domain when the flush
   ends, so that the core drops the partial frame. On GMII the rest of the
@@ -510,5 +520,9 @@ above. Both run on three seeds from a random register state of
        an underrun
      - drops counted, one flush pulse, no record for lost copies, traffic
        resumes, register access in the first cycle after core reset
+   * - core reset while a 1,500-byte copy is on the wire and another waits,
+       then a copy written before the core is ready
+     - the cut frame ends with an error, the waiting copy is never sent, no
+       record, nothing starts before the core is ready, one underrun counted
 
 ``dv/mac/tb_ts_fifo`` covers the host timestamp FIFO.

@@ -1308,6 +1308,55 @@ module mac_bench #(
     check_counters("after core reset");
   endtask
 
+  // Core reset in the middle of a transmitted copy
+  task automatic scenario_core_reset_tx();
+    keep_edit = '0;
+    send_tx(make_frame(1500, 16'h0800), keep_edit, 0, 0);
+    send_tx(make_frame(200, 16'h0800), keep_edit, 0, 0);
+    while (!tx_collecting) @(posedge tx_clk);
+    repeat (300 / BYTES_PER_CYCLE) @(posedge tx_clk);
+    @(posedge clk) rst_n <= 1'b0;
+    core_ready = 1'b0;
+    tx_feed_enable = 0;
+    repeat (10) @(posedge clk);
+    rst_n <= 1'b1;
+    tx_queue[0].delete();
+    tx_feed_enable = 1;
+
+    // The core has forgotten both copies. A new copy written before the core
+    // is ready must wait for it.
+    repeat (100) @(posedge clk);
+    send_tx(make_frame(100, 16'h0800), keep_edit);
+    repeat (2000 / BYTES_PER_CYCLE) begin
+      @(posedge tx_clk);
+      if (tx_collecting && tx_seen.size() > 0) fail("copy started before the core was ready");
+    end
+    if (tx_seen.size() != 1)
+      fail($sformatf("%0d frames seen around a core reset, expected the cut one", tx_seen.size()));
+    else if (!tx_seen[0].error) fail("frame cut by a core reset ended without an error");
+    tx_seen.delete();
+    if (records.size() != 0) fail("record returned for a copy taken before a core reset");
+    records.delete();
+
+    want_rx_frames = 0;
+    want_rx_octets = 0;
+    want_rx_fcs = 0;
+    want_rx_symbol = 0;
+    want_rx_runt = 0;
+    want_rx_oversize = 0;
+    want_rx_align = 0;
+    want_rx_pause = 0;
+    want_rx_not_ready = 0;
+    want_rx_overflow = 0;
+    want_tx_frames = 0;
+    want_tx_octets = 0;
+    want_tx_pause = 0;
+    want_tx_underrun = 1;
+    core_ready = 1'b1;
+    wait_tx_done();
+    check_counters("after core reset in a tx frame");
+  endtask
+
   initial begin
     bytes_t check_value;
     check_value = '{8'h31, 8'h32, 8'h33, 8'h34, 8'h35, 8'h36, 8'h37, 8'h38, 8'h39};
@@ -1362,6 +1411,8 @@ module mac_bench #(
     check_counters("after resets");
     $display("%s: core reset", NAME);
     scenario_core_reset();
+    $display("%s: core reset in a tx frame", NAME);
+    scenario_core_reset_tx();
 
     $display("%s: counter clear", NAME);
     scenario_counter_clear();

@@ -12,6 +12,7 @@ module mtn_gmii_tx
     input  logic            rst_ni,
     // verilator lint_on SYNCASYNCNET
     input  ptp_time_t       time_i,
+    input  logic            flush_i,       // core side out of service
     input  logic            word_valid_i,
     input  tx_word_t        word_i,
     output logic            word_ready_o,
@@ -47,6 +48,7 @@ module mtn_gmii_tx
   logic     [      7:0] data_byte;
   logic                 abort_q;  // underrun, frame ends with a bad FCS and tx_er
   logic                 drain_q;  // drop the rest of the aborted frame
+  logic                 cut_q;  // frame on the wire when a flush came, no record
   logic                 stamp_q;
   ts_t                  ts_q;
   logic                 preempt_q;
@@ -58,10 +60,12 @@ module mtn_gmii_tx
   // Next byte of the frame
   logic                 word_last_byte;
   logic                 consume;
+  logic                 in_frame;
 
   assign word_last_byte = word_q.eof ? (byte_q == word_q.last_bytes) : (byte_q == 4'd15);
   assign data_byte = (state_q == PAD) ? 8'h00 : word_q.data[8*byte_q+:8];
   assign consume = (state_q == DATA) && word_valid_q && word_last_byte;
+  assign in_frame = (state_q != IDLE) && (state_q != GAP);
 
   mtn_crc32_d8 u_crc (
       .crc_i (crc_q),
@@ -70,7 +74,10 @@ module mtn_gmii_tx
   );
 
   // A word is taken whenever the holding register is free or being emptied
-  assign word_ready_o = !word_valid_q || consume || drain_q || (state_q == IDLE && !word_q.sof);
+  // A flush empties the holding register, and the frame on the wire then
+  // takes no word until it has ended as an underrun.
+  assign word_ready_o = (!word_valid_q || consume || drain_q || (state_q == IDLE && !word_q.sof))
+      && !flush_i && !cut_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -83,6 +90,7 @@ module mtn_gmii_tx
       crc_q        <= '1;
       abort_q      <= 1'b0;
       drain_q      <= 1'b0;
+      cut_q        <= 1'b0;
       stamp_q      <= 1'b0;
       ts_q         <= '0;
       preempt_q    <= 1'b0;
@@ -116,7 +124,7 @@ module mtn_gmii_tx
 
       unique case (state_q)
         IDLE: begin
-          if (word_valid_q && word_q.sof && !drain_q) begin
+          if (word_valid_q && word_q.sof && !drain_q && !flush_i) begin
             state_q    <= IN_PREAMBLE;
             count_q    <= '0;
             preempt_q  <= word_q.preempt;
@@ -186,6 +194,7 @@ module mtn_gmii_tx
             count_q          <= '0;
             done_valid_o     <= 1'b1;
             done_o.sent      <= !abort_q;
+            done_o.flushed   <= cut_q || flush_i;
             done_o.preempt   <= preempt_q;
             done_o.internal  <= internal_q;
             done_o.octets    <= length_q + LEN_W'(4);
@@ -205,8 +214,19 @@ module mtn_gmii_tx
 
       // Words of an aborted frame that are still to come are dropped
       if (state_q == DATA && !word_valid_q) begin
-        drain_q      <= !(word_valid_i && word_i.eof);
+        drain_q      <= !(word_valid_i && word_i.eof) && !flush_i && !cut_q;
         word_valid_q <= 1'b0;
+      end
+
+      // Core-side flush
+      if (flush_i) begin
+        word_valid_q <= 1'b0;
+        drain_q      <= 1'b0;
+      end
+      if (flush_i && in_frame) begin
+        cut_q <= 1'b1;
+      end else if (!in_frame) begin
+        cut_q <= 1'b0;
       end
     end
   end
@@ -216,6 +236,7 @@ module mtn_gmii_tx
   assign tx_er_o = tx_er_q;
 
   `MTN_ASSERT_NEVER(StrayWord, state_q == IDLE && word_valid_q && !word_q.sof, clk_i, rst_ni)
+  `MTN_ASSERT_NEVER(WordDuringCut, cut_q && word_valid_q, clk_i, rst_ni)
   `MTN_ASSERT_KNOWN(TxEnableKnown, tx_en_o, clk_i, rst_ni)
 
 endmodule

@@ -51,6 +51,7 @@ package mtn_mac_pkg;
   // One frame finished on the transmit pins
   typedef struct packed {
     logic                      sent;       // 0: cut by an underrun
+    logic                      flushed;    // started before a core-side flush, no record
     logic                      preempt;
     logic                      internal;
     logic [mtn_pkg::LEN_W-1:0] octets;     // with padding and FCS

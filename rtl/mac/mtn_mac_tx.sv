@@ -23,6 +23,7 @@ module mtn_mac_tx
     input logic local_fault_i,
     input logic remote_fault_i,
     input logic time_valid_i,  // no egress timestamp before the replica runs
+    input logic core_alive_i,  // core side in service, lanes flushed since it left
     // tx lane FIFOs, index 0 express
     input logic [1:0] lane_valid_i,
     input lane_word_t [1:0] lane_word_i,
@@ -118,7 +119,7 @@ module mtn_mac_tx
   logic       take;
 
   assign data_allowed = !hold && (record_space_i >= RECORD_SPACE_W'(FRAMES_IN_FLIGHT))
-      && !local_fault_i && !remote_fault_i && time_valid_i;
+      && !local_fault_i && !remote_fault_i && time_valid_i && core_alive_i;
 
   always_comb begin
     source = source_q;
@@ -134,15 +135,15 @@ module mtn_mac_tx
 
     unique case (source)
       SOURCE_EXPRESS: begin
-        source_valid = lane_valid_i[0] && (locked_q || data_allowed);
+        source_valid = lane_valid_i[0] && core_alive_i && (locked_q || data_allowed);
         source_word  = lane_word_i[0];
       end
       SOURCE_PREEMPT: begin
-        source_valid = lane_valid_i[1] && (locked_q || data_allowed);
+        source_valid = lane_valid_i[1] && core_alive_i && (locked_q || data_allowed);
         source_word  = lane_word_i[1];
       end
       default: begin
-        source_valid = locked_q || pause_request;
+        source_valid = core_alive_i && (locked_q || pause_request);
         source_word  = pause_word;
       end
     endcase
@@ -159,6 +160,10 @@ module mtn_mac_tx
       source_q       <= SOURCE_EXPRESS;
       pause_index_q  <= '0;
       pause_quanta_q <= '0;
+    end else if (!core_alive_i) begin
+      // The frame being taken is given up, and the editor and framer end it
+      locked_q      <= 1'b0;
+      pause_index_q <= '0;
     end else begin
       if (take) begin
         locked_q <= !source_word.eof;
@@ -182,6 +187,7 @@ module mtn_mac_tx
   mtn_tag_editor u_editor (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
+      .flush_i      (!core_alive_i),
       .in_valid_i   (source_valid),
       .in_word_i    (source_word),
       .in_preempt_i (source == SOURCE_PREEMPT),
@@ -201,6 +207,7 @@ module mtn_mac_tx
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
         .time_i        (time_i),
+        .flush_i       (!core_alive_i),
         .local_fault_i (local_fault_i),
         .remote_fault_i(remote_fault_i),
         .word_valid_i  (edited_valid),
@@ -219,6 +226,7 @@ module mtn_mac_tx
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
         .time_i      (time_i),
+        .flush_i     (!core_alive_i),
         .word_valid_i(edited_valid),
         .word_i      (edited_word),
         .word_ready_o(edited_ready),
@@ -233,7 +241,9 @@ module mtn_mac_tx
   end
 
   // RECORDS AND COUNTERS
-  assign record_valid_o = done_valid && !done.internal;
+  // Copies taken before the core side went out of service are forgotten by
+  // the core, so they return no record.
+  assign record_valid_o = done_valid && !done.internal && !done.flushed && core_alive_i;
   assign record_o = '{preempt: done.preempt, sent: done.sent, egress_ts: done.egress_ts};
 
   always_comb begin

@@ -113,6 +113,7 @@ module mtn_port
   rx_config_t rx_config_q;
   tx_config_t tx_config_q;
   logic       rx_core_ready;
+  logic       tx_core_ready;
   logic       tx_congested;
 
   // Settings are sent again and again, so a line domain that leaves reset
@@ -168,6 +169,15 @@ module mtn_port
       .rst_ni(rx_rst_ni),
       .d_i   (core_ready_i),
       .q_o   (rx_core_ready)
+  );
+
+  mtn_sync_2ff #(
+      .WIDTH(1)
+  ) u_tx_core_ready_sync (
+      .clk_i (tx_clk_i),
+      .rst_ni(tx_rst_ni),
+      .d_i   (core_ready_i),
+      .q_o   (tx_core_ready)
   );
 
   mtn_sync_2ff #(
@@ -378,6 +388,8 @@ module mtn_port
   logic       [1:0] tx_lane_ready;
   logic       [1:0] tx_write_active;
   logic       [1:0] tx_write_flush;
+  logic       [1:0] tx_read_active;
+  logic       [1:0] tx_read_flush;
 
   for (genvar lane = 0; lane < 2; lane++) begin : g_tx_lane
     mtn_async_fifo #(
@@ -397,8 +409,8 @@ module mtn_port
         .rd_valid_o (tx_lane_valid[lane]),
         .rd_data_o  (tx_lane_word[lane]),
         .rd_ready_i (tx_lane_ready[lane]),
-        .rd_active_o(),
-        .rd_flush_o ()
+        .rd_active_o(tx_read_active[lane]),
+        .rd_flush_o (tx_read_flush[lane])
     );
   end
 
@@ -413,6 +425,31 @@ module mtn_port
   logic       [     TX_EVENTS-1:0] tx_events;
   logic       [              15:0] tx_octets;
   logic                            tx_paused;
+  logic                            record_write_active;
+  logic                            record_active_q;
+  logic       [               1:0] lane_flushed_q;
+  logic                            core_alive;
+
+  // CORE SIDE IN SERVICE
+  // The record FIFO leaves service within a few tx clocks of a core reset,
+  // while the tx lanes may still hold words written before it until their
+  // own flush. The MAC stays cut from the record FIFO leaving service until
+  // both lanes have flushed and the core is ready.
+  always_ff @(posedge tx_clk_i or negedge tx_rst_ni) begin
+    if (!tx_rst_ni) begin
+      record_active_q <= 1'b0;
+      lane_flushed_q  <= '0;
+    end else begin
+      record_active_q <= record_write_active;
+      if (record_active_q && !record_write_active) begin
+        lane_flushed_q <= '0;
+      end else begin
+        lane_flushed_q <= lane_flushed_q | tx_read_flush;
+      end
+    end
+  end
+
+  assign core_alive = record_write_active && (&lane_flushed_q) && (&tx_read_active) && tx_core_ready;
 
   mtn_mac_tx #(
       .XGMII       (XGMII),
@@ -428,6 +465,7 @@ module mtn_port
       .local_fault_i          (tx_local_fault),
       .remote_fault_i         (tx_remote_fault),
       .time_valid_i           (tx_time_valid),
+      .core_alive_i           (core_alive),
       .lane_valid_i           (tx_lane_valid),
       .lane_word_i            (tx_lane_word),
       .lane_ready_o           (tx_lane_ready),
@@ -455,7 +493,7 @@ module mtn_port
       .wr_data_i  (record),
       .wr_ready_o (record_ready),
       .wr_space_o (record_space),
-      .wr_active_o(),
+      .wr_active_o(record_write_active),
       .wr_flush_o (),
       .rd_clk_i   (clk_i),
       .rd_rst_ni  (rst_ni),

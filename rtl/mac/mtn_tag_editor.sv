@@ -11,6 +11,7 @@ module mtn_tag_editor
     // The assertion macros sample the reset in their disable condition.
     input  logic       rst_ni,
     // verilator lint_on SYNCASYNCNET
+    input  logic       flush_i,        // drop every word held, take none
     input  logic       in_valid_i,
     input  lane_word_t in_word_i,
     input  logic       in_preempt_i,
@@ -179,15 +180,15 @@ module mtn_tag_editor
     end
   end
 
-  assign out_valid_o = active_q && (high_valid_q || input_done_q);
+  assign out_valid_o = active_q && (high_valid_q || input_done_q) && !flush_i;
   assign need_high = active_q && !high_valid_q && !input_done_q && !pending_valid_q;
   assign output_owns_input = active_q && !input_done_q;
   assign start_next = (header_q == HEADER_READY) && (!active_q || (out_fire && last_word));
   assign header_take = !output_owns_input && (header_q != HEADER_READY);
 
-  assign in_ready_o = output_owns_input
+  assign in_ready_o = !flush_i && (output_owns_input
       ? (need_high || (out_fire && !last_word && !pending_valid_q))
-      : header_take;
+      : header_take);
   assign in_fire = in_valid_i && in_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -199,6 +200,8 @@ module mtn_tag_editor
       next_preempt_q  <= 1'b0;
       next_internal_q <= 1'b0;
       next_plan_q     <= '0;
+    end else if (flush_i) begin
+      header_q <= HEADER_EMPTY;
     end else begin
       if (start_next) begin
         header_q <= HEADER_EMPTY;
@@ -237,6 +240,11 @@ module mtn_tag_editor
       pending_valid_q <= 1'b0;
       input_done_q    <= 1'b0;
       index_q         <= '0;
+    end else if (flush_i) begin
+      active_q        <= 1'b0;
+      high_valid_q    <= 1'b0;
+      pending_valid_q <= 1'b0;
+      input_done_q    <= 1'b0;
     end else if (start_next) begin
       active_q     <= 1'b1;
       plan_q       <= next_plan_q;
@@ -295,6 +303,6 @@ module mtn_tag_editor
       clk_i, rst_ni)
   `MTN_ASSERT(ShiftBackOnlyWhenLonger, !plan_q.shift_back || plan_q.header_length > 5'd12, clk_i,
               rst_ni)
-  `MTN_ASSERT_HANDSHAKE(OutputHeld, out_valid_o, out_ready_i, out_word_o, clk_i, rst_ni)
+  `MTN_ASSERT_HANDSHAKE(OutputHeld, out_valid_o, out_ready_i, out_word_o, clk_i, rst_ni && !flush_i)
 
 endmodule

@@ -12,6 +12,7 @@ module mtn_xgmii_tx
     input  logic             rst_ni,
     // verilator lint_on SYNCASYNCNET
     input  ptp_time_t        time_i,
+    input  logic             flush_i,         // core side out of service
     input  logic             local_fault_i,   // received, answered with remote fault
     input  logic             remote_fault_i,  // received, frames held back
     input  logic             word_valid_i,
@@ -55,6 +56,7 @@ module mtn_xgmii_tx
   logic     [     31:0] upper_data_q;  // lanes 4..7 of the previous aligned column
   logic     [      3:0] upper_control_q;
   logic                 drain_q;
+  logic                 cut_q;  // frame on the wire when a flush came, no record
   logic                 stamp_q;
   ts_t                  ts_q;
   logic                 preempt_q;
@@ -134,7 +136,7 @@ module mtn_xgmii_tx
   logic [31:0] fcs_now;
 
   assign starting = (state_q == IDLE) && (gap_q == '0) && word_valid_q && word_q.sof && !drain_q
-      && !local_fault_i && !remote_fault_i;
+      && !local_fault_i && !remote_fault_i && !flush_i;
   assign underrun = (state_q == DATA) && !beat_available;
   assign consume_word = (state_q == DATA) && !padding_q && word_valid_q && beat_ends_word;
   assign fcs_now = ~crc_next;
@@ -231,7 +233,9 @@ module mtn_xgmii_tx
   assign out_data = shift_now ? {column_data[31:0], upper_data_q} : column_data;
   assign out_control = shift_now ? {column_control[3:0], upper_control_q} : column_control;
 
-  assign word_ready_o = !word_valid_q || consume_word || drain_q || underrun;
+  // A flush empties the holding register, and the frame on the wire then
+  // takes no word until it has ended as an underrun.
+  assign word_ready_o = (!word_valid_q || consume_word || drain_q || underrun) && !flush_i && !cut_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -251,6 +255,7 @@ module mtn_xgmii_tx
       upper_data_q    <= {4{IDLE_CHAR}};
       upper_control_q <= 4'hF;
       drain_q         <= 1'b0;
+      cut_q           <= 1'b0;
       stamp_q         <= 1'b0;
       ts_q            <= '0;
       preempt_q       <= 1'b0;
@@ -280,8 +285,19 @@ module mtn_xgmii_tx
       end else if (consume_word) begin
         word_valid_q <= 1'b0;
       end
-      if (underrun && !(word_valid_i && word_i.eof)) begin
+      if (underrun && !(word_valid_i && word_i.eof) && !flush_i && !cut_q) begin
         drain_q <= 1'b1;
+      end
+
+      // Core-side flush
+      if (flush_i) begin
+        word_valid_q <= 1'b0;
+        drain_q      <= 1'b0;
+      end
+      if (flush_i && (state_q != IDLE)) begin
+        cut_q <= 1'b1;
+      end else if (state_q == IDLE) begin
+        cut_q <= 1'b0;
       end
 
       unique case (state_q)
@@ -330,6 +346,7 @@ module mtn_xgmii_tx
         deficit_q <= deficit_next;
         done_valid_o <= 1'b1;
         done_o.sent <= !underrun;
+        done_o.flushed <= cut_q || flush_i;
         done_o.preempt <= preempt_q;
         done_o.internal <= internal_q;
         done_o.octets       <= length_q + LEN_W'(4)
@@ -350,5 +367,6 @@ module mtn_xgmii_tx
               !terminate || gap_end >= 5'(terminate_lane) + (shift_q ? 5'd4 : 5'd0) + 5'd9, clk_i,
               rst_ni)
   `MTN_ASSERT_KNOWN(ControlKnown, txc_o, clk_i, rst_ni)
+  `MTN_ASSERT_NEVER(WordDuringCut, cut_q && word_valid_q, clk_i, rst_ni)
 
 endmodule
