@@ -171,7 +171,9 @@ Decision fields
    * - ``vid``, ``pcp``, ``dei``
      - The classified VID, PCP and DEI
    * - ``vlan_tagged``, ``priority_tagged``
-     - As defined under parsing
+     - As defined under parsing. For a host frame sent with ``use_mask``,
+       ``vlan_tagged`` is set for any outer tag, VID 0 included, and
+       ``priority_tagged`` is 0, so that commit keeps the tag unchanged.
    * - ``untag_mask``
      - The VID's untagged mask. For a host frame sent with ``use_mask`` it is
        0 when the frame has an outer tag and all ports otherwise, so that the

@@ -356,6 +356,8 @@ function automatic decision_t m_decide(m_frame_t f);
   if (use_mask) begin
     dest = f.host.mask & M_VALID_PORTS & ~M_HOST_BIT;
     d.untag_mask = outer ? '0 : M_VALID_PORTS;
+    d.vlan_tagged = outer;
+    d.priority_tagged = 1'b0;
   end else if (malformed) begin
     d.drop = DROP_FILTER;
   end else if (!host_frame && ptp) begin

@@ -120,6 +120,9 @@ module mtn_fwd_decide #(
     if (use_mask) begin
       dec.dest       = info_i.host.mask & VALID_PORTS & ~HOST_BIT;
       dec.untag_mask = parsed.outer_tagged ? '0 : VALID_PORTS;
+      // A priority tag must not be rewritten on a frame sent by port mask
+      dec.vlan_tagged = parsed.outer_tagged;
+      dec.priority_tagged = 1'b0;
     end else if (parsed.malformed) begin
       dec.drop = DROP_FILTER;
     end else if (line_frame && parsed.ptp) begin
