@@ -1,0 +1,10 @@
+// Zero loss at line rate, 1518-byte frames, 2,000 frames per 1G port and 20,000 per 10G port.
+
+module tb_perf_linerate_1518;
+  timeunit 1ns; timeprecision 1ps;
+  import tb_top_pkg::*;
+
+  `include "tb_perf_linerate.svh"
+
+  initial run_line_rate("tb_perf_linerate_1518", 1514, 1514);
+endmodule

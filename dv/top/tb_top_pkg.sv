@@ -1,0 +1,49 @@
+// Frames, link-partner mailboxes, reference model and scoreboard of the top-level tests.
+
+package tb_top_pkg;
+
+  localparam int N_GMII = 8;
+  localparam int N_XGMII = 2;
+  localparam int N_LINE = N_GMII + N_XGMII;
+  localparam int HOST_PORT = N_LINE;
+  localparam int N_PORTS = N_LINE + 1;
+
+  // Nominal periods in ps
+  localparam real CORE_PERIOD_PS = 1.0e6 / 360.0;
+  localparam real GMII_PERIOD_PS = 8000.0;
+  localparam real XGMII_PERIOD_PS = 6400.0;
+
+  function automatic bit is_xgmii(int port);
+    return port >= N_GMII && port < N_LINE;
+  endfunction
+
+  function automatic real line_period_ps(int port);
+    return is_xgmii(port) ? XGMII_PERIOD_PS : GMII_PERIOD_PS;
+  endfunction
+
+  `include "tb_frame.svh"
+
+  // MAILBOXES
+  // The link partners and the host models take frames to send from to_line
+  // and to_host, and put every frame they receive into egress.
+  mailbox #(tb_frame) to_line[N_LINE];
+  mailbox #(tb_frame) ingress;  // frames whose last byte reached the switch
+  mailbox #(tb_frame) egress;  // frames received from the switch, port set
+  int unsigned line_busy[N_LINE];  // frames taken but not yet on the wire
+  longint core_cycles;  // core clock edges since the core reset was released
+  int unsigned line_sent[N_LINE];
+  int unsigned line_received[N_LINE];
+  int unsigned xgmii_lane4_starts;
+
+  function automatic void env_init();
+    foreach (to_line[p]) to_line[p] = new();
+    ingress = new();
+    egress  = new();
+  endfunction
+
+  `include "tb_time.svh"
+  `include "tb_model.svh"
+  `include "tb_regs.svh"
+  `include "tb_scoreboard.svh"
+
+endpackage
