@@ -6,9 +6,9 @@ who had taken no part in it and had only the requirements and the plan. They
 worked concrete cases through it, recomputed its budgets, and reported only
 faults that they could show with a failing case. A second review of the plan
 added five cases later. Every finding below changed the plan or the
-specification, and each names the test or run that covers it. A test named
-as planned has not yet run on the design, and the known-issues list in the
-README says so.
+specification, and each names the test or run that covers it. Where the
+unit is not built yet, the finding says so, and its case is in the test
+plan for that unit.
 
 First review
 ============
@@ -38,7 +38,7 @@ First review
      - The request tag travels with the copy to its tx record, and tagged
        records feed the host timestamp FIFO. Port-mask frames bypass lookup
        and trap.
-     - ``tb_top_host_timestamp``
+     - ``tb_top_tsfifo``
    * - DR-3
      - An express frame is admitted just before its gate closes behind a
        123-byte preemptable frame that is too short to fragment, and ends
@@ -62,7 +62,7 @@ First review
      - A reset on either side flushes both sides of the FIFO through a
        handshake. MACs drop and count frames until the core is ready and
        resume at a frame boundary.
-     - ``tb_async_fifo`` and ``tb_top_reset``
+     - ``tb_async_fifo``, ``tb_mac_gmii`` and ``tb_top_reset_core``
    * - DR-6
      - A tx reset loses a copy on the wire and one in the FIFO with no record
        and no drop, and the lane's credits never return.
@@ -70,7 +70,7 @@ First review
      - Each tx lane keeps its read but untransmitted copies until their
        records return. A tx reset counts each as a port-reset drop and the
        flush restores the FIFO space. Frames lost to an rx reset are counted.
-     - ``tb_egress`` and ``tb_top_reset``
+     - ``tb_egress_resets`` and ``tb_top_reset_port``
    * - DR-7
      - A 1 ms offset step reaches the replicas only with their next
        snapshot, so a Sync 20 ns later is stamped 1 ms early, and a 2-bit
@@ -78,21 +78,21 @@ First review
      - medium
      - A step is applied at a master time a fixed lead after the write and
        reaches every replica before that time. The step epoch is 16 bits.
-     - ``tb_time_unit`` and ``tb_top_ptp_step``
+     - ``tb_time_replica`` and ``tb_top_ptp_step``
    * - DR-8
      - A 10G broadcast flood of 64-byte frames uses all queue entries with
        11% of the cells, and a class 7 motion frame finds no entry.
      - high
      - Queue entries are charged like cells, with a reserve per port for
        scheduled classes and a shared pool.
-     - ``tb_store`` and ``tb_top_flood``
+     - ``tb_store_entries`` and ``tb_top_exhaust``
    * - DR-9
      - Eleven flood frames end just ahead of a 10G express frame, and two
        queue writes per copy put 209 cycles in front of it.
      - high
      - Express lanes commit first, an enqueue is one write to a pre-linked
        tail entry, and refused copies cost no cycle.
-     - ``tb_store`` and ``tb_top_express_latency``
+     - ``tb_store_traffic`` and ``tb_top_express``
    * - DR-10
      - A 10G express frame admitted to end exactly at its gate close waits
        for read slots and the clock crossing, and leaves after the close.
@@ -113,7 +113,7 @@ First review
      - medium
      - Larger stream tables. The second review sized them again (case
        SR-3).
-     - ``tb_fwd_stream_load`` and ``tb_top_stream_load``
+     - ``tb_fwd_stream_load`` and ``tb_top_streams``
 
 Second review
 =============
@@ -154,7 +154,7 @@ Second review
      - medium
      - Each cell-switch stream table has 1,024 sets of 4 ways, which leaves
        an expected overflow of about 4 entries.
-     - ``tb_fwd_stream_load`` and ``tb_top_stream_load``
+     - ``tb_fwd_stream_load`` and ``tb_top_streams``
    * - SR-4
      - Both ring copies of a stream share one handle and one recovery
        record, so individual recovery discards the second copy as a repeat
@@ -171,4 +171,4 @@ Second review
      - Lanes with a frame on the wire and a FIFO under its low mark are
        served first, and each lane starts a copy only above a start
        threshold that covers the worst read wait.
-     - ``tb_egress`` (underrun case)
+     - ``tb_egress_underrun``

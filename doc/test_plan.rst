@@ -174,9 +174,60 @@ Tests
 
 The ``tb_perf_*`` runs are long and have their own make target.
 
-Findings DR-1, DR-3, DR-4, DR-10 and DR-11 need frame replication, the
-scheduler's gates or the meters, which are not part of the block yet. Their
-top-level cases will join this plan with those units.
+Cases planned with later units
+==============================
+
+These review cases need frame replication, gates, the MAC merge or the
+meters, which are not part of the block yet. Each becomes a directed test
+when its unit is built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 58 30
+
+   * - Finding
+     - Case
+     - Testbench
+   * - DR-1
+     - Link partners loop each split copy of a generated stream back around
+       the ring. Every sequence number is delivered once, returning copies
+       count as FRER discards, and the talker's FDB entry does not move.
+     - top level
+   * - DR-3
+     - Express frames offered just before a gate close behind a preemptable
+       frame too short to fragment, with preemption on and off. No express
+       frame ends after its close.
+     - scheduler, top level
+   * - DR-4
+     - A mid-run configuration change that closes a class open before it,
+       with long frames offered just before the change time.
+     - scheduler, 1,000-cycle top-level run
+   * - DR-10
+     - All express lanes loaded and frames offered near gate closes. No frame
+       ends on the wire after its gate closes.
+     - top level
+   * - DR-11
+     - Both copies of one sequence number committing back to back through
+       meter and recovery, and synthesis of the loops at 360 MHz.
+     - FRER unit, synthesis
+   * - SR-1
+     - A 1G port with preemption. Class 0 frame P is selected with its gate
+       closing 5 us later, then a 1,518-byte express frame overtakes it at
+       the MAC. P must not start after its gate closes, and returns to the
+       core for a later window. The same with a MAC hold and with a received
+       pause frame.
+     - scheduler, top level
+   * - SR-2
+     - Offset steps of -1 s and of +1.7e9 s while gate lists, stream gates
+       and a pending configuration change run. Every gate takes the position
+       its base and cycle time give at the new time, at the step.
+     - scheduler, top level
+   * - SR-4
+     - A drive bridge listener receives stream S from both ring directions
+       with individual recovery on. Each number is delivered once, the second
+       copy counts as an FRER discard, and latent error detection reports no
+       lost path.
+     - FRER unit, drive bridge top level
 
 Measured figures
 ================
