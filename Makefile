@@ -40,7 +40,7 @@ perf: $(PERF_RUNS)
 	@dv/scripts/summarize_tests $(BUILD)/test $(PERF_RUNS)
 
 $(BUILD)/test/%.log: FORCE
-	@mkdir -p $(dir $@)
+	@mkdir -p $(dir $@) build/dv
 	@name=$(basename $*); seed=$(subst .,,$(suffix $*)); \
 	  $(call sim_run,$(call list_of,$(basename $*)),$(basename $*),$(subst .,,$(suffix $*)),$@,$(DUT_$(basename $*))); \
 	  echo "exit $$?" >> $@
