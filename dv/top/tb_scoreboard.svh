@@ -66,7 +66,8 @@ class tb_scoreboard;
 
   function int missing(int port = -1);
     int n = 0;
-    foreach (expected[p, id]) if ((port < 0 || p == port) && !tolerant.exists(id)) n++;
+    foreach (expected[p])
+    foreach (expected[p][id]) if ((port < 0 || p == port) && !tolerant.exists(id)) n++;
     return n;
   endfunction
 
@@ -84,7 +85,8 @@ class tb_scoreboard;
 
   function void report_missing(int limit = 10);
     int shown = 0;
-    foreach (expected[p, id])
+    foreach (expected[p])
+    foreach (expected[p][id])
     if (!tolerant.exists(id) && shown++ < limit)
       $display(
           "missing on port %0d: %s, ingress SFD at %0d ps, end at %0d ps",
