@@ -361,19 +361,22 @@ module tb_regs;
     end
   endtask
 
+  // The traffic is stopped by disable fork inside its own wrapper. Disabling
+  // a named block instead leaves the branches forked inside the bus tasks
+  // running under some simulators, and they then drive the bus after reset.
   task automatic reset_in_traffic();
     fork
-      begin : traffic
-        forever begin
-          fork
-            unit_read(random_unit_addr());
-            unit_write(random_unit_addr(), -1);
-          join
-        end
-      end
       begin
+        fork
+          forever begin
+            fork
+              unit_read(random_unit_addr());
+              unit_write(random_unit_addr(), -1);
+            join
+          end
+        join_none
         repeat ($urandom_range(3, 40)) @(posedge clk);
-        disable traffic;
+        disable fork;
       end
     join
     rst_n <= 1'b0;

@@ -12,8 +12,18 @@ end
 // BUS RULES
 // The slave offers nothing while the core is in reset, and a response stays
 // stable until it is taken.
-assert property (@(posedge clk) !rst_n |-> !axil_awready && !axil_wready && !axil_arready
-                 && !axil_bvalid && !axil_rvalid)
+
+// The reset rule is checked from the second clock edge of the power-on reset.
+// The synchronized core reset can start low with no falling edge, and then a
+// flop behind it keeps its random start state until the first clock edge in
+// simulation, although the reset level clears it at once in silicon.
+bit power_on_edge_seen = 1'b0;
+always @(posedge clk) begin
+  if (!rst_n) power_on_edge_seen <= 1'b1;
+end
+
+assert property (@(posedge clk) power_on_edge_seen && !rst_n |-> !axil_awready && !axil_wready
+                 && !axil_arready && !axil_bvalid && !axil_rvalid)
 else fail("AXI4-Lite ready or valid high during the core reset");
 
 assert property (@(posedge clk) disable iff (!rst_n)
