@@ -209,13 +209,13 @@ runs of this note, before and after the fix below. Names are below
      - ``g_port[8].u_port.u_rx_time.time_q[109]``
      - -128, 4 endpoints
      - Time replica in the port
-     - Planned, below
+     - Made, see the second run
    * - ``core``
      - ``g_port[0].u_port.u_rx_counts.u_sync.dst_valid_q``
      - ``g_port[0].u_port.u_counters.rx_octets_q[63]``
      - -16 in one run, met in the last
      - MAC counters
-     - Planned, below
+     - Made, see the second run
 
 The time replica of port 8 misses by 128 ps at a period of 6,400 ps, so its
 logic is about 6.5 ns deep. The replica of port 9 meets by only 78 ps, so
@@ -253,6 +253,146 @@ Fixes
   by the estimate (77 ps) from the lane selection to the frame-table entry.
   Commit takes a frame every two cycles, so the entry can be built in the
   cycle after the selection.
+
+Second run
+----------
+
+We changed five modules and ran synthesis twice more on the whole design.
+The last run is reported here. An intermediate run, with only the first,
+second and fourth changes below, still failed 13 core endpoints, which led
+to the other two.
+
+* Time replica (``mtn_time_replica``). The estimate less half a line period
+  is registered beside the estimate (``estimate_slow_q``). The correction
+  compares it with ``time_q`` itself, so the 110-bit compare no longer
+  follows the half-rate adder. The adder also wraps both nanosecond sums,
+  with and without the fraction carry, before the carry picks one. The
+  replica takes the same value as before in every cycle, and an assertion
+  checks the new compare against the old one at every correction.
+* MAC counters (``mtn_mac_counters``). The synchronized increments are
+  registered once, as zero when no transfer arrives, and a clear selects
+  after the adder instead of before it. The 64-bit octet counters add in two
+  32-bit halves with a registered carry between them. A low-word read
+  latches the high half plus the pending carry, so every read returns a value
+  that the counter held. Counters and ``irq_error_o`` now move one core
+  cycle later, which the MAC interface allows.
+* Time master and capture (``mtn_time_clock``, ``mtn_time_capture``). Both
+  chose the seconds or the seconds less one by the sign of a registered
+  nanosecond difference, and synthesis put the 48-bit decrement after the
+  sign. The seconds less one are now registered a stage earlier. In the
+  master the threshold seconds settle one cycle later, two cycles after the
+  step registers load, well inside the four arming cycles. An assertion
+  checks that they have settled while a step is pending.
+* Store commit (``mtn_commit``). Pool queue entries were granted by a loop
+  that counted them port by port. Each port now counts the requests below
+  it on its own, and the copy count is the reserved copies plus the lesser
+  of the pool requests and the room. The outputs are the same in every
+  cycle.
+
+Synthesis counted 1,375,637 cells, of which 341,816 are flops, in
+488,833 um2. About 2,700 of the new flops are ours, mostly the registered
+increments of the counters and the registered estimates of the replicas.
+The rest came from other units that changed in the same tree. By the
+estimate of the layout every clock is met, and the least slack is 23 ps on
+the core clock, in the statistics update stage. The commit stage is no
+longer among the four latest paths (23 to 36 ps), and we have no separate
+figure for it.
+
+The timing of the netlist by clock follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Clock
+     - Endpoints
+     - Failing
+     - Worst slack (ps)
+     - First run (ps)
+   * - ``core``
+     - 449,882
+     - 0
+     - 10
+     - 85
+   * - ``gmii_rx0`` to ``gmii_rx7``
+     - 9,755 each
+     - 0
+     - 1,678 (``gmii_rx2``)
+     - 1,570
+   * - ``xgmii_rx0``
+     - 10,151
+     - 0
+     - 200
+     - -128
+   * - ``xgmii_rx1``
+     - 10,151
+     - 3
+     - -91
+     - 78
+   * - ``gmii_tx``
+     - 80,894
+     - 0
+     - 1,788
+     - 1,606
+   * - ``xgmii_tx``
+     - 21,116
+     - 0
+     - 196
+     - 88
+   * - Output ports, all clocks
+     - 342
+     - 0
+     - 854
+     - 845
+
+The intermediate run had met both 10G receive clocks (249 and 792 ps) and
+failed these core paths, which the last two changes removed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Start
+     - End
+     - Slack (ps)
+   * - ``u_time.g_capture[0].u_capture.corrected_ns_raw_q[30]``
+     - ``u_time.g_capture[0].u_capture.stamp_q[109]``
+     - -129
+   * - ``g_port[3].u_port.u_counters.rx_octets_q[0]``
+     - ``g_port[3].u_port.u_counters.rx_octets_q[63]``
+     - -80
+   * - ``u_time.u_clock.early_ns_raw_q[30]``
+     - ``u_time.u_clock.early_sec_q[47]``
+     - -59
+   * - ``g_port[3].u_port.u_counters.tx_octets_q[0]``
+     - ``g_port[3].u_port.u_counters.tx_octets_q[63]``
+     - -45
+
+Still failing
+^^^^^^^^^^^^^
+
+* ``xgmii_rx1``, 3 endpoints, worst -91 ps, from
+  ``g_port[9].u_port.u_rx_time.estimate_q[2]`` to ``time_q[109]``.
+  Synthesis built the compare of the estimate with ``step_at`` (which skips
+  a correction that would jump over a step) as a ripple chain of about
+  3.4 ns. It then shared one adder between the half-rate and the full-rate
+  next time and chose its operand by that compare, so the compare runs into
+  the seconds carry. The same replica on port 8 meets by 200 ps, so the path
+  is at the edge on both 10G ports. We plan to make that compare in the
+  estimate stage, against ``step_at`` less the estimate latency, derived
+  ahead with the other step values, so that nothing but flops and the epoch
+  checks feeds the adder. This needs another synthesis run and was not made.
+* The core clock meets by 10 ps only, with no single unit in the lead.
+
+Tests
+^^^^^
+
+With these changes ``tb_time_replica``, ``tb_time_unit``, ``tb_mac_gmii``,
+``tb_mac_xgmii``, ``tb_ts_fifo``, every store test, ``tb_top_cell`` and
+``tb_top_exhaust`` pass, and lint and the elaboration checks are clean. The
+unit tests do not reach three of the changed branches: a capture taken in
+the first nanoseconds of a second, a step whose ``step_at`` lies less than
+two increments after a second boundary, and a wrap of the low octet word.
+We checked each with a bench of its own against a model, and each caught a
+deliberate fault in the new logic, but those benches are not in the tree.
 
 Notes
 -----

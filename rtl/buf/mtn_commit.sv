@@ -224,6 +224,7 @@ module mtn_commit
   logic         [N_PORTS-1:0] limit_ok;
   logic         [N_PORTS-1:0] res_entry;
   logic         [N_PORTS-1:0] pool_entry;
+  logic         [N_PORTS-1:0] pool_wish;
   logic         [N_PORTS-1:0] accept;
   logic         [N_PORTS-1:0] refused;
   count_t                     pool_left;
@@ -231,6 +232,8 @@ module mtn_commit
   logic         [        3:0] copies;
   logic         [        3:0] refused_count;
   logic         [        3:0] pool_count;
+  logic         [        3:0] pool_wishes;
+  logic         [        3:0] accept_count;
   logic                       dropped;
 
   assign dec = c1_fresh_q ? dec_rdata : c1_dec_q;
@@ -240,7 +243,9 @@ module mtn_commit
       cfg_i.entry_pool - entry_pool_used_i : '0;
 
   always_comb begin
-    logic res_ok;
+    logic       res_ok;
+    logic [3:0] below;
+    logic       no_entry;
     reason   = DROP_NONE;
     res_add  = 1'b0;
     pool_add = 1'b0;
@@ -278,21 +283,37 @@ module mtn_commit
     // queue entries per copy
     reason_before_queues = reason;
     pool_room = (pool_left >= count_t'(N_PORTS)) ? 4'(N_PORTS) : 4'(pool_left);
-    pool_count = '0;
     for (int unsigned p = 0; p < N_PORTS; p++) begin
       limit_ok[p] = dec.dest[p] &&
           (queue_entries_i[p][tclass] < cfg_i.entry_limit[tclass]) &&
           ((queue_cells_i[p][tclass] + count_t'(rec.cells)) <= cfg_i.cell_limit[tclass]);
       res_entry[p] = limit_ok[p] && cfg_i.sched[tclass] &&
           (res_entries_i[p][tclass] < cfg_i.entry_reserve[tclass]);
-      pool_entry[p] = 1'b0;
-      if (limit_ok[p] && !res_entry[p] && (pool_count < pool_room)) begin
-        pool_entry[p] = 1'b1;
-        pool_count    = pool_count + 1'b1;
-      end
+      pool_wish[p] = limit_ok[p] && !res_entry[p];
     end
+
+    // The pool entries go to the lowest ports that want one. Every port
+    // counts the wishes below it on its own, to avoid a carry chain across
+    // the ports.
+    for (int unsigned p = 0; p < N_PORTS; p++) begin
+      below = '0;
+      for (int unsigned q = 0; q < p; q++) begin
+        below = below + 4'(pool_wish[q]);
+      end
+      pool_entry[p] = pool_wish[p] && (below < pool_room);
+    end
+    pool_wishes  = '0;
+    accept_count = '0;
+    for (int unsigned p = 0; p < N_PORTS; p++) begin
+      pool_wishes  = pool_wishes + 4'(pool_wish[p]);
+      accept_count = accept_count + 4'(res_entry[p]);
+    end
+    pool_count = (pool_wishes < pool_room) ? pool_wishes : pool_room;
+    accept_count = accept_count + pool_count;
+
     accept = res_entry | pool_entry;
-    if ((reason == DROP_NONE) && (accept == '0)) begin
+    no_entry = (res_entry == '0) && ((pool_wish == '0) || (pool_room == '0));
+    if ((reason == DROP_NONE) && no_entry) begin
       reason = DROP_CONGESTION;
     end
   end
@@ -301,13 +322,13 @@ module mtn_commit
   assign refused = (reason_before_queues == DROP_NONE) ? dec.dest[N_PORTS-1:0] & ~accept : '0;
 
   always_comb begin
-    copies        = '0;
     refused_count = '0;
     for (int unsigned p = 0; p < N_PORTS; p++) begin
-      copies        = copies + 4'(accept[p] && !dropped);
       refused_count = refused_count + 4'(refused[p]);
     end
   end
+
+  assign copies  = dropped ? '0 : accept_count;
 
   assign c1_keep = c1_move && !dropped;
 
@@ -534,6 +555,10 @@ module mtn_commit
   `MTN_ASSERT_NEVER(PopNotReady, |(rec_pop_o & ~rec_ready_i), clk_i, rst_ni)
   `MTN_ASSERT(SelectEveryOtherCycle, select |=> !select, clk_i, rst_ni)
   `MTN_ASSERT(DecisionOfFrame, c1_valid_q |-> (dec.head == rec.head), clk_i, rst_ni)
+  `MTN_ASSERT(CopiesCounted, c1_valid_q && !dropped |-> (copies == 4'($countones(accept))), clk_i,
+              rst_ni)
+  `MTN_ASSERT(PoolEntriesCounted, c1_valid_q |-> (pool_count == 4'($countones(pool_entry))), clk_i,
+              rst_ni)
   `MTN_ASSERT(AcceptInsideDest, c1_valid_q |-> ((accept & ~dec.dest[N_PORTS-1:0]) == '0), clk_i,
               rst_ni)
 

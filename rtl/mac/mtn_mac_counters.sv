@@ -67,6 +67,8 @@ module mtn_mac_counters
   logic     [  TX_EVENTS-1:0][31:0] tx_count_q;
   logic     [           63:0]       rx_octets_q;
   logic     [           63:0]       tx_octets_q;
+  logic                             rx_carry_q;  // low half wrapped, high half not yet advanced
+  logic                             tx_carry_q;
   logic     [           31:0]       octets_high_q;  // high word latched by a low-word read
 
   // ACCESS
@@ -175,10 +177,10 @@ module mtn_mac_counters
         rsp_q.error <= refused;
         rsp_q.rdata <= write ? 32'h0 : rdata;
         if (latch_rx_high) begin
-          octets_high_q <= rx_octets_q[63:32];
+          octets_high_q <= rx_octets_q[63:32] + 32'(rx_carry_q);
         end
         if (latch_tx_high) begin
-          octets_high_q <= tx_octets_q[63:32];
+          octets_high_q <= tx_octets_q[63:32] + 32'(tx_carry_q);
         end
         if (write && !refused) begin
           unique case (address)
@@ -201,40 +203,74 @@ module mtn_mac_counters
 
   assign reg_rsp_o = rsp_q;
 
+  // INCREMENTS
+  // The synchronized increments are registered, zero when no transfer
+  // arrives, so that the counter adds start on flops and not on the fan-out
+  // of the crossing's valid.
+  logic [   RX_EVENTS-1:0][STEP_W-1:0] rx_step_q;
+  logic [   TX_EVENTS-1:0][STEP_W-1:0] tx_step_q;
+  logic [OCTET_STEP_W-1:0]             rx_octet_step_q;
+  logic [OCTET_STEP_W-1:0]             tx_octet_step_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rx_step_q       <= '0;
+      tx_step_q       <= '0;
+      rx_octet_step_q <= '0;
+      tx_octet_step_q <= '0;
+    end else begin
+      rx_step_q       <= rx_step_valid_i ? rx_steps_i : '0;
+      tx_step_q       <= tx_step_valid_i ? tx_steps_i : '0;
+      rx_octet_step_q <= rx_step_valid_i ? rx_octets_i : '0;
+      tx_octet_step_q <= tx_step_valid_i ? tx_octets_i : '0;
+    end
+  end
+
   // COUNT
+  // A clear selects after the adder, which gives the same result as
+  // clearing before it and keeps the register decode off the carry chain.
+  // The octet counters add in two halves, and the carry of the low half
+  // reaches the high half one cycle later. A low-word read latches the high
+  // half with the pending carry added, so it sees the whole count.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rx_count_q  <= '0;
       tx_count_q  <= '0;
       rx_octets_q <= '0;
       tx_octets_q <= '0;
+      rx_carry_q  <= 1'b0;
+      tx_carry_q  <= 1'b0;
     end else begin
       for (int index = 0; index < RX_EVENTS; index++) begin
-        rx_count_q[index] <= (clear ? 32'h0 : rx_count_q[index])
-            + (rx_step_valid_i ? 32'(rx_steps_i[index]) : 32'h0);
+        rx_count_q[index] <= clear ? 32'(rx_step_q[index])
+                                   : rx_count_q[index] + 32'(rx_step_q[index]);
       end
       for (int index = 0; index < TX_EVENTS; index++) begin
-        tx_count_q[index] <= (clear ? 32'h0 : tx_count_q[index])
-            + (tx_step_valid_i ? 32'(tx_steps_i[index]) : 32'h0);
+        tx_count_q[index] <= clear ? 32'(tx_step_q[index])
+                                   : tx_count_q[index] + 32'(tx_step_q[index]);
       end
-      rx_octets_q <= (clear ? 64'h0 : rx_octets_q) + (rx_step_valid_i ? 64'(rx_octets_i) : 64'h0);
-      tx_octets_q <= (clear ? 64'h0 : tx_octets_q) + (tx_step_valid_i ? 64'(tx_octets_i) : 64'h0);
+      {rx_carry_q, rx_octets_q[31:0]} <= clear ? 33'(rx_octet_step_q)
+          : {1'b0, rx_octets_q[31:0]} + 33'(rx_octet_step_q);
+      {tx_carry_q, tx_octets_q[31:0]} <= clear ? 33'(tx_octet_step_q)
+          : {1'b0, tx_octets_q[31:0]} + 33'(tx_octet_step_q);
+      rx_octets_q[63:32] <= clear ? 32'h0 : rx_octets_q[63:32] + 32'(rx_carry_q);
+      tx_octets_q[63:32] <= clear ? 32'h0 : tx_octets_q[63:32] + 32'(tx_carry_q);
     end
   end
 
   // Error counters are all rx events except good, PAUSE and not-ready, and
-  // the tx underrun count
+  // the tx underrun count. The pulse comes with the counter update.
   logic error_step;
 
   always_comb begin
     error_step = 1'b0;
     for (int index = 0; index < RX_EVENTS; index++) begin
       if (index != RX_EV_GOOD && index != RX_EV_PAUSE && index != RX_EV_NOT_READY
-          && rx_steps_i[index] != '0) begin
-        error_step = rx_step_valid_i;
+          && rx_step_q[index] != '0) begin
+        error_step = 1'b1;
       end
     end
-    if (tx_step_valid_i && tx_steps_i[TX_EV_UNDERRUN] != '0) begin
+    if (tx_step_q[TX_EV_UNDERRUN] != '0) begin
       error_step = 1'b1;
     end
   end

@@ -60,21 +60,23 @@ module mtn_time_capture
   logic        [ FRAC_W-1:0] corrected_frac_q;
   logic        [EPOCH_W-1:0] corrected_epoch_q;
   logic        [  SEC_W-1:0] corrected_sec_q;
+  logic        [  SEC_W-1:0] corrected_sec_less_q;  // one second earlier
   ptp_time_t                 stamp;
   logic                      push_q;
   ptp_time_t                 stamp_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      taken_q            <= 1'b0;
-      taken_time_q       <= '0;
-      corrected_q        <= 1'b0;
-      corrected_ns_raw_q <= '0;
-      corrected_frac_q   <= '0;
-      corrected_epoch_q  <= '0;
-      corrected_sec_q    <= '0;
-      push_q             <= 1'b0;
-      stamp_q            <= '0;
+      taken_q              <= 1'b0;
+      taken_time_q         <= '0;
+      corrected_q          <= 1'b0;
+      corrected_ns_raw_q   <= '0;
+      corrected_frac_q     <= '0;
+      corrected_epoch_q    <= '0;
+      corrected_sec_q      <= '0;
+      corrected_sec_less_q <= '0;
+      push_q               <= 1'b0;
+      stamp_q              <= '0;
     end else begin
       taken_q <= edge_seen;
       if (edge_seen) begin
@@ -87,6 +89,7 @@ module mtn_time_capture
             {2'b00, latency_i};
         corrected_epoch_q <= taken_time_q.epoch;
         corrected_sec_q <= taken_time_q.sec;
+        corrected_sec_less_q <= taken_time_q.sec - 1'b1;
       end
 
       push_q <= corrected_q;
@@ -101,7 +104,7 @@ module mtn_time_capture
     stamp.frac  = corrected_frac_q;
     if (corrected_ns_raw_q < 0) begin
       stamp.ns  = NS_W'(corrected_ns_raw_q + BILLION);
-      stamp.sec = corrected_sec_q - 1'b1;
+      stamp.sec = corrected_sec_less_q;
     end else begin
       stamp.ns  = NS_W'(corrected_ns_raw_q);
       stamp.sec = corrected_sec_q;

@@ -95,6 +95,8 @@ module mtn_time_clock
   logic        [     NS_W-1:0] width_q;
   logic signed [         33:0] early_ns_raw_q;
   logic        [   FRAC_W-1:0] early_frac_q;
+  logic        [    SEC_W-1:0] early_sec_same_q;
+  logic        [    SEC_W-1:0] early_sec_less_q;
 
   // Second derivation stage
   addend_t                     normal_set_q;
@@ -117,6 +119,8 @@ module mtn_time_clock
       width_q          <= '0;
       early_ns_raw_q   <= '0;
       early_frac_q     <= '0;
+      early_sec_same_q <= '0;
+      early_sec_less_q <= '0;
       normal_set_q     <= derive(34'(RESET_INCR_NS), '0, RESET_INCR_FRAC, '0);
       step_set_q       <= derive(34'(RESET_INCR_NS), '0, RESET_INCR_FRAC, '0);
       early_sec_q      <= '0;
@@ -133,15 +137,17 @@ module mtn_time_clock
       // The step is applied in the cycle whose result first reaches step_at,
       // which is recognised two increments ahead.
       {early_ns_raw_q, early_frac_q} <= {4'b0000, at_ns_q, FRAC_W'(0)} - 66'(twice_incr);
+      early_sec_same_q <= at_sec_q;
+      early_sec_less_q <= at_sec_q - 1'b1;
 
       normal_set_q <= derive(normal_delta_q, '0, frac_delta_q, width_q);
       step_set_q <= derive(step_delta_q, step_sec_delta_q, frac_delta_q, width_q);
       if (early_ns_raw_q < 0) begin
         early_ns_q  <= NS_W'(early_ns_raw_q + BILLION);
-        early_sec_q <= at_sec_q - 1'b1;
+        early_sec_q <= early_sec_less_q;
       end else begin
         early_ns_q  <= NS_W'(early_ns_raw_q);
-        early_sec_q <= at_sec_q;
+        early_sec_q <= early_sec_same_q;
       end
       early_frac_2q <= early_frac_q;
     end
@@ -274,5 +280,8 @@ module mtn_time_clock
   `MTN_ASSERT_NEVER(TwoWrapsAtOnce, !apply_q && is_high[carry] && is_low[carry], clk_i, rst_ni)
   `MTN_ASSERT(EpochOnlyOnStep, epoch_q != $past(epoch_q) |-> $past(apply_q), clk_i, rst_ni)
   `MTN_ASSERT(ArmOnlyWhenIdle, arm_i |-> !busy_o, clk_i, rst_ni)
+  `MTN_ASSERT(EarlySecondsSettled,
+              pending_q |-> (early_sec_same_q == at_sec_q) && (early_sec_less_q == at_sec_q - 1'b1),
+              clk_i, rst_ni)
 
 endmodule

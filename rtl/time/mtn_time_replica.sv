@@ -40,33 +40,48 @@ module mtn_time_replica
   localparam logic [FRAC_W-1:0] HALF_FRAC = FRAC_W'(HALF_PERIOD);
   localparam logic [NS_W-1:0] LATENCY_NS = NS_W'(LATENCY >> FRAC_W);
   localparam logic [FRAC_W-1:0] LATENCY_FRAC = FRAC_W'(LATENCY);
+  localparam logic [NS_W-1:0] SLOW_LATENCY_NS = NS_W'((LATENCY - HALF_PERIOD) >> FRAC_W);
+  localparam logic [FRAC_W-1:0] SLOW_LATENCY_FRAC = FRAC_W'(LATENCY - HALF_PERIOD);
 
   typedef struct packed {
     logic        load;   // first snapshot after a core reset
     time_bcast_t bcast;
   } snapshot_t;
 
-  // Adds a signed offset of under two seconds to a time. The line clock is at
-  // most 156.25 MHz, which leaves room for the carry chain in one cycle.
+  // Brings a nanosecond sum between minus one and two seconds back into one
+  // second and picks the matching seconds.
+  function automatic logic [SEC_W+NS_W-1:0] wrap_ns(
+      logic signed [NS_W+2:0] ns_sum, logic [SEC_W-1:0] sec_up, logic [SEC_W-1:0] sec_same,
+      logic [SEC_W-1:0] sec_down);
+    if (ns_sum >= (NS_W + 3)'(BILLION)) begin
+      return {sec_up, NS_W'(ns_sum - (NS_W + 3)'(BILLION))};
+    end else if (ns_sum < 0) begin
+      return {sec_down, NS_W'(ns_sum + (NS_W + 3)'(BILLION))};
+    end
+    return {sec_same, NS_W'(ns_sum)};
+  endfunction
+
+  // Adds a signed offset of under two seconds to a time. Both nanosecond sums
+  // are wrapped before the fraction carry picks one, so the carry chains of
+  // the fraction and the nanoseconds run side by side.
   function automatic ptp_time_t add_time(ptp_time_t base, logic signed [NS_W+1:0] ns_delta,
                                          logic [FRAC_W-1:0] frac_delta,
                                          logic [SEC_W-1:0] sec_delta);
-    ptp_time_t result;
-    logic carry;
-    logic signed [NS_W+2:0] ns_sum;
+    ptp_time_t                    result;
+    logic                         carry;
+    logic signed [      NS_W+2:0] ns_plain;
+    logic signed [      NS_W+2:0] ns_carried;
+    logic        [     SEC_W-1:0] sec_same;
+    logic        [SEC_W+NS_W-1:0] wrapped_plain;
+    logic        [SEC_W+NS_W-1:0] wrapped_carried;
     {carry, result.frac} = {1'b0, base.frac} + {1'b0, frac_delta};
-    ns_sum = (NS_W + 3)'(base.ns) + (NS_W + 3)'(ns_delta) + (NS_W + 3)'(carry);
+    ns_plain = (NS_W + 3)'(base.ns) + (NS_W + 3)'(ns_delta);
+    ns_carried = (NS_W + 3)'(base.ns) + (NS_W + 3)'(ns_delta) + (NS_W + 3)'(1);
+    sec_same = base.sec + sec_delta;
+    wrapped_plain = wrap_ns(ns_plain, sec_same + 1'b1, sec_same, sec_same - 1'b1);
+    wrapped_carried = wrap_ns(ns_carried, sec_same + 1'b1, sec_same, sec_same - 1'b1);
     result.epoch = base.epoch;
-    if (ns_sum >= (NS_W + 3)'(BILLION)) begin
-      result.ns  = NS_W'(ns_sum - (NS_W + 3)'(BILLION));
-      result.sec = base.sec + sec_delta + 1'b1;
-    end else if (ns_sum < 0) begin
-      result.ns  = NS_W'(ns_sum + (NS_W + 3)'(BILLION));
-      result.sec = base.sec + sec_delta - 1'b1;
-    end else begin
-      result.ns  = NS_W'(ns_sum);
-      result.sec = base.sec + sec_delta;
-    end
+    {result.sec, result.ns} = carry ? wrapped_carried : wrapped_plain;
     return result;
   endfunction
 
@@ -111,20 +126,22 @@ module mtn_time_replica
   );
 
   // ESTIMATE
-  logic                  estimate_valid_q;
-  ptp_time_t             estimate_q;
-  logic                  estimate_load_q;
-  logic                  estimate_step_pending_q;
-  logic      [SEC_W-1:0] estimate_at_sec_q;
-  logic      [ NS_W-1:0] estimate_at_ns_q;
-  logic                  estimate_negative_q;
-  logic      [SEC_W-1:0] estimate_sec_q;
-  logic      [ NS_W-1:0] estimate_ns_q;
+  logic                    estimate_valid_q;
+  ptp_time_t               estimate_q;
+  logic      [CLOCK_W-1:0] estimate_slow_q;  // estimate less half a period, no epoch
+  logic                    estimate_load_q;
+  logic                    estimate_step_pending_q;
+  logic      [  SEC_W-1:0] estimate_at_sec_q;
+  logic      [   NS_W-1:0] estimate_at_ns_q;
+  logic                    estimate_negative_q;
+  logic      [  SEC_W-1:0] estimate_sec_q;
+  logic      [   NS_W-1:0] estimate_ns_q;
 
   always_ff @(posedge line_clk_i or negedge line_rst_ni) begin
     if (!line_rst_ni) begin
       estimate_valid_q        <= 1'b0;
       estimate_q              <= '0;
+      estimate_slow_q         <= '0;
       estimate_load_q         <= 1'b0;
       estimate_step_pending_q <= 1'b0;
       estimate_at_sec_q       <= '0;
@@ -136,6 +153,9 @@ module mtn_time_replica
       estimate_valid_q <= snapshot_valid;
       if (snapshot_valid) begin
         estimate_q <= add_time(snapshot.bcast.now, (NS_W + 2)'(LATENCY_NS), LATENCY_FRAC, '0);
+        estimate_slow_q <= CLOCK_W'(add_time(
+            snapshot.bcast.now, (NS_W + 2)'(SLOW_LATENCY_NS), SLOW_LATENCY_FRAC, '0
+        ));
         estimate_load_q <= snapshot.load;
         estimate_step_pending_q <= snapshot.bcast.step_pending;
         estimate_at_sec_q <= snapshot.bcast.step_at_sec;
@@ -185,6 +205,7 @@ module mtn_time_replica
   ptp_time_t next_slow;
   ptp_time_t next_step;
   logic      step_now;
+  logic      estimate_ahead;
   logic      load;
   logic      stale;
   logic      correct;
@@ -192,6 +213,7 @@ module mtn_time_replica
   assign next_normal = add_time(time_q, (NS_W + 2)'(PERIOD_NS), PERIOD_FRAC, '0);
   assign next_slow = add_time(time_q, (NS_W + 2)'(HALF_NS), HALF_FRAC, '0);
   assign next_step = add_time(time_q, step_ns_delta_q, PERIOD_FRAC, step_sec_delta_q);
+  assign estimate_ahead = at_or_after(estimate_slow_q, CLOCK_W'(time_q));
   assign step_now = step_armed && at_or_after(CLOCK_W'(time_q), step_early_q);
 
   // Snapshot classes: load when there is nothing to correct (no time yet, a
@@ -234,8 +256,10 @@ module mtn_time_replica
           ))) begin
         // Never backwards: at most slow down to half rate for this cycle. A
         // correction that would jump over step_at is skipped, so the step
-        // lands on the next edge instead of being missed.
-        time_q <= at_or_after(CLOCK_W'(estimate_q), CLOCK_W'(next_slow)) ? estimate_q : next_slow;
+        // lands on the next edge instead of being missed. The estimate less
+        // half a period is compared with the time itself, which keeps the
+        // compare off the end of the adder.
+        time_q <= estimate_ahead ? estimate_q : next_slow;
       end else begin
         time_q <= next_normal;
       end
@@ -258,6 +282,9 @@ module mtn_time_replica
   // ASSERTIONS
   `MTN_ASSERT(MonotonicBetweenSteps, valid_q && $past(valid_q) && !$past(load) && !$past(step_now)
                                      |-> at_or_after(CLOCK_W'(time_q), CLOCK_W'($past(time_q))),
+              line_clk_i, line_rst_ni)
+  `MTN_ASSERT(SlowCompareExact, correct |-> estimate_ahead == at_or_after(CLOCK_W'(estimate_q),
+                                                                          CLOCK_W'(next_slow)),
               line_clk_i, line_rst_ni)
   `MTN_ASSERT_NEVER(NanosecondsInRange, 32'(time_q.ns) >= 32'(NS_PER_SEC), line_clk_i, line_rst_ni)
   `MTN_ASSERT(EpochOnlyOnStepOrLoad, time_q.epoch != $past(time_q.epoch) |-> $past(step_now)
