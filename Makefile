@@ -6,11 +6,11 @@ VARIANTS := cell_switch drive_bridge
 
 include tools/tools.mk
 
-.PHONY: all ci lint test perf elab mutants model synth clean
+.PHONY: all ci lint test perf elab formal mutants model synth clean
 all: lint test elab
 
 # The CI entry point
-ci: lint test elab perf mutants
+ci: lint test elab perf formal mutants
 
 # TESTS
 # Every dv/<area>/tb_<name>.f is one self-checking test with top tb_<name>.
