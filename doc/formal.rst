@@ -22,9 +22,8 @@ Running
 ``make formal`` runs every proof and cover listed in ``dv/formal/tests.mk``
 and fails on a failed assertion, an unreached cover, an undecided induction or
 a run past ten minutes. Work directories and logs go to ``build/formal/``.
-``make formal-known`` runs the proof that finds the fault described below. It
-is kept out of ``make formal`` until the fault is fixed. The simulation runs
-are ordinary tests (``make test-tb_fv_sync_fifo`` and so on).
+The simulation runs are ordinary tests (``make test-tb_fv_sync_fifo`` and so
+on).
 
 Proof results
 -------------
@@ -54,8 +53,13 @@ two clocks needs at least two steps for one rising edge.
    * - ``async_fifo.bmc_in_service``
      - ``mtn_async_fifo``, 2 x 5 bits
      - ABC ``bmc3``
-     - bounded, 56 steps
-     - 23 s
+     - bounded, 64 steps
+     - 161 s
+   * - ``async_fifo.bmc_any_reset``
+     - ``mtn_async_fifo``, 4 x 8 bits
+     - ABC ``bmc3``
+     - bounded, 60 steps
+     - 201 s
    * - ``buffer_mgr.bmc``
      - ``mtn_buffer_mgr``, 8 cells, 2 ports
      - ABC ``bmc3``
@@ -63,8 +67,8 @@ two clocks needs at least two steps for one rising edge.
      - 26 s
 
 Each bounded run has a cover run at the same size and depth, which shows
-what the depth reaches (see below). The whole target, with
-its runs one after another, took 73 s.
+what the depth reaches (see below). The whole target took 203 s with
+five runs in parallel (``make -j5``).
 
 Single-clock FIFO
 -----------------
@@ -107,44 +111,48 @@ word it offers must be the next number of that epoch and must have been
 written. This covers order, no duplicate, no word read twice and no word from
 before a flush.
 
-The run in ``make formal`` allows a reset of either side only while both sides
-are in service. The cover run at that size shows a full FIFO at step 46 and the
-second word read at step 49. The depth does not reach a second handshake after
-an in-service reset. That case is left to ``tb_fv_async_fifo``, which resets
-each side a few hundred times in mid-traffic. ABC ``pdr`` did not finish the
+Two runs are in ``make formal``. The first allows a reset of either side only
+while both sides are in service. The cover run at that size shows a full FIFO
+at step 54 and the second word read at step 57. The second run
+(``bmc_any_reset``) allows a reset of either side at any time, including
+during the flush handshake, and has no cover run. Neither depth reaches a
+second handshake after a reset in service. That case is left to
+``tb_fv_async_fifo``, which resets each side a few hundred times in
+mid-traffic and follows every other reset with a second one of either side
+while the handshake is still running. ABC ``pdr`` did not finish the
 unbounded proof in 400 s.
 
-Flush handshake fault
-~~~~~~~~~~~~~~~~~~~~~
+Stale acknowledge after a reset
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-With resets allowed at any time (``async_fifo.bmc_any_reset``, 4 x 8 bits),
-the proof fails at step 43, found in 3 s. ``tb_fv_async_fifo_cex`` replays the
-trace in simulation and fails the same way.
+The run with resets at any time failed at step 43 on the earlier
+handshake, which ``tb_fv_async_fifo_cex`` replays in simulation.
 
-- Stimulus: after the first reset, the write side raises its request (step 14)
-  and is reset at once (step 16). The read side still sees the request and
-  acknowledges it (step 19). When the write side starts again, its
-  ``WR_START`` state tests ``!wr_acknowledge`` while that acknowledge is still
-  in the synchronizer (step 23), raises a new request, and takes the old
-  acknowledge as the answer (step 25). It clears its pointer and enters service
-  (step 38) while the read side is isolated by the new request. One word is
-  written (step 39), and the write side is reset (step 40).
+- Stimulus: the write side raises its request and is reset at once. The read
+  side still sees the request and acknowledges it. When the write side starts
+  again, it sees no acknowledge yet, raises a new request, and takes the late
+  acknowledge of the withdrawn one as the answer. It enters service while the
+  read side is still isolated, writes one word and is reset again.
+- Seen: the read side enters service while the write pointer it sees is
+  still zero, then offers the word written before the last reset.
 - Expected: the read side offers nothing until the write side has completed a
   new handshake and written a new word.
-- Seen: the read side leaves its settle state while the write pointer it sees
-  is still zero, enters service (step 43) and offers the word written before
-  the reset at step 40. It would deliver that word as the first word after its
-  ``rd_flush_o``.
-- Place: ``rtl/common/mtn_async_fifo.sv``, the ``WR_START`` branch (line 154),
-  which treats a low synchronized acknowledge as proof that the read side is
-  idle.
 
-In the switch, this needs a second reset of one side while the first
-handshake is still running, for example a port reset close to a core reset. A
-lane FIFO can then hand the core a word written before the flush, which is
-the case that the flush handshake exists to prevent. A likely fix is to tag
-each request with a toggling bit that the acknowledge echoes, so that an old
-acknowledge never completes a new request.
+The handshake now has a fence in each direction. A reset of one side sets a
+flag in the other side at once, through that side's reset synchronizer, and
+that side resets its own handshake state. It clears the flag one cycle after
+its request or acknowledge has gone low. The reset side reads the flag through
+a synchronizer and ignores the other side's level until it reads clear. A
+request phase bit echoed by the acknowledge would not be enough on its own,
+because a reset returns the phase to a value that a late acknowledge can
+still carry.
+
+``tb_fv_async_fifo_cex`` is kept as a regression. It fails on the earlier RTL
+with the stale word offered at step 43. With the fence it passes, and after
+the trace it releases the write reset, runs traffic and requires one flush on
+each side and at least 20 words read in order. The random close resets in
+``tb_fv_async_fifo`` did not hit the earlier fault in three seeds, so the
+replay and the proof are the checks that cover it.
 
 Buffer manager
 --------------
@@ -178,8 +186,8 @@ What is not covered
 - The egress queue manager has no harness.
 - The unbounded proofs hold only for the flop branch of ``mtn_sync_fifo``.
   The other results are bounded to the depths above.
-- The clock-crossing proof in ``make formal`` assumes resets only while both
-  sides are in service. The free-reset proof fails, as described above.
+- The clock-crossing proofs are bounded at 60 and 64 steps, which reach one
+  handshake and the traffic after it but not a second handshake.
 - The buffer manager harness receives one frame at a time and parks at most
   two, so interleaved frames from several lanes, free-list exhaustion and the
   port use counters are left to the store tests. Its 23 cycles cover a few

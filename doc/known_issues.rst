@@ -195,9 +195,12 @@ Protocol models
 Formal proofs
 -------------
 
-* The clock-crossing FIFO proof runs in CI with resets only while both sides
-  are in service, bounded to 56 steps, which reaches the first handshake but
-  not a second one. The unbounded proof did not finish in 400 s.
+* The clock-crossing FIFO proofs are bounded, at 60 steps with resets at any
+  time and 64 steps with resets in service. They reach one handshake and the
+  traffic after it, but not a second handshake after a reset in service. The
+  unbounded proof did not finish in 400 s. The proof with resets at any time
+  found a stale acknowledge completing a new request, which is fixed and
+  replayed by ``tb_fv_async_fifo_cex``. Random simulation never hit it.
 * The buffer manager proof is bounded to 23 cycles, 9 of them the init
   sweep, so the link-read property is checked in simulation only. It takes
   one frame at a time, and running out of cells, port counters and resets in

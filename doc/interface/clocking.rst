@@ -127,7 +127,10 @@ service (``wr_ready_o`` and ``rd_valid_o`` low).
   handshake reaches it. Until then it keeps working: the reader may still
   read words written before the reset, and the writer's words may still be
   accepted and are then discarded.
-* The handshake stops the writer, then the reader, and clears both
+* The side that was not reset drops its part of any handshake in progress.
+  The reset side waits until the other side has done so, so that no request
+  or acknowledge sent before a reset can answer one sent after it.
+* The handshake then stops the writer, then the reader, and clears both
   pointers. The read side returns to service first with an empty FIFO, then
   the write side. Each side gives a one-cycle ``wr_flush_o`` or
   ``rd_flush_o`` pulse when it returns. These pulses also follow the first
@@ -137,7 +140,7 @@ service (``wr_ready_o`` and ``rd_valid_o`` low).
 * The handshake starts once the reset side is out of reset. A reset of
   either side during the handshake starts it again. In the test (write
   clock near 360 MHz, read clock between 100 and 500 MHz) both sides were
-  back in service at most 114 ns after the reset ended.
+  back in service at most 137 ns after the reset ended.
 
 A user that must account for lost words (for example credits for a transmit
 FIFO) treats every word it wrote and did not see consumed before

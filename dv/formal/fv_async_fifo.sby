@@ -5,10 +5,10 @@ bmc_any_reset any_reset bmc
 
 [options]
 bmc: mode bmc
-in_service: depth 56
+in_service: depth 64
 any_reset: depth 60
 cover: mode cover
-cover: depth 56
+cover: depth 64
 multiclock on
 
 [engines]

@@ -25,6 +25,7 @@ module tb_fv_async_fifo;
     int unsigned reads;
     int unsigned reads_after_flush;
     int unsigned resets;
+    int unsigned close_resets;
     int unsigned failures;
 
     initial begin
@@ -77,11 +78,25 @@ module tb_fv_async_fifo;
     // RESETS
     // A reset of one side hits while both sides are in service, lasts two
     // to five of its own clocks and is released just after an edge, as the
-    // reset synchronizer does.
+    // reset synchronizer does. Every other one is followed by a reset of
+    // either side while the flush handshake is still running.
+    task automatic reset_side(bit write_side);
+      if (write_side) begin
+        #($urandom_range(1, 7) * 0.1ns) wr_rst_n[f] = 1'b0;
+        repeat ($urandom_range(2, 5)) @(posedge wr_clk[f]);
+        #0.1ns wr_rst_n[f] = 1'b1;
+      end else begin
+        #($urandom_range(1, 7) * 0.1ns) rd_rst_n[f] = 1'b0;
+        repeat ($urandom_range(2, 5)) @(posedge rd_clk[f]);
+        #0.1ns rd_rst_n[f] = 1'b1;
+      end
+    endtask
+
     initial begin
       reads = 0;
       reads_after_flush = 0;
       resets = 0;
+      close_resets = 0;
       failures = 0;
       done[f] = 1'b0;
       wr_rst_n[f] = 1'b0;
@@ -98,26 +113,23 @@ module tb_fv_async_fifo;
           continue;
         end
         resets++;
+        reset_side($urandom_range(0, 1));
         if ($urandom_range(0, 1) == 0) begin
-          #($urandom_range(1, 7) * 0.1ns) wr_rst_n[f] = 1'b0;
-          repeat ($urandom_range(2, 5)) @(posedge wr_clk[f]);
-          #0.1ns wr_rst_n[f] = 1'b1;
-        end else begin
-          #($urandom_range(1, 7) * 0.1ns) rd_rst_n[f] = 1'b0;
-          repeat ($urandom_range(2, 5)) @(posedge rd_clk[f]);
-          #0.1ns rd_rst_n[f] = 1'b1;
+          repeat ($urandom_range(0, 12)) @(posedge rd_clk[f]);
+          close_resets++;
+          reset_side($urandom_range(0, 1));
         end
       end
 
       if (failures != 0) begin
         $error("FIFO %0d: %0d read-side cycles offered a wrong word", f, failures);
       end
-      if ((resets < MIN_RESETS) || (reads_after_flush == 0)) begin
-        $error("FIFO %0d: only %0d resets and %0d reads after a flush", f, resets,
-               reads_after_flush);
+      if ((resets < MIN_RESETS) || (close_resets < MIN_RESETS / 4) || (reads_after_flush == 0)) begin
+        $error("FIFO %0d: only %0d resets, %0d close pairs and %0d reads after a flush", f, resets,
+               close_resets, reads_after_flush);
       end
-      $display("FIFO %0d: %0d reads, %0d after a flush, %0d resets", f, reads, reads_after_flush,
-               resets);
+      $display("FIFO %0d: %0d reads, %0d after a flush, %0d resets, %0d close pairs", f, reads,
+               reads_after_flush, resets, close_resets);
       done[f] = 1'b1;
     end
 

@@ -1,4 +1,4 @@
-// Replays the proof's counterexample of the clock-crossing FIFO flush handshake.
+// Replays a counterexample of the clock-crossing FIFO flush handshake, then runs traffic.
 
 `timescale 1ns / 1ps
 
@@ -6,12 +6,11 @@ module tb_fv_async_fifo_cex;
 
   // STIMULUS TRACE
   // One entry per proof step, as {wr_clk, rd_clk, wr_rst_n, rd_rst_n,
-  // wr_valid, rd_ready}. The read side is reset while the write side is
-  // starting its handshake. The write side takes the read side's late
-  // acknowledge of that aborted request as the answer to its next one, enters
-  // service while the read side still settles (step 38), writes one word and
-  // is reset (step 40). The read side then enters service and offers that
-  // word (step 43), written before the flush.
+  // wr_valid, rd_ready}. The write side is reset just after raising its
+  // first request, which the read side still acknowledges. A handshake that
+  // took that late acknowledge as the answer to the next request let the
+  // write side enter service early (step 38), write one word and be reset
+  // again (step 40), and the read side then offered that word (step 43).
   localparam int unsigned STEPS = 44;
   localparam logic [5:0] TRACE[STEPS] = '{
       6'b110000,
@@ -60,9 +59,15 @@ module tb_fv_async_fifo_cex;
       6'b010100
   };
   localparam int unsigned RUN_STEPS = 60;
+  localparam int unsigned TRAFFIC_STEPS = 600;
+  localparam int unsigned MIN_READS = 20;
 
   logic [5:0] stale_in;
   int unsigned stale_errors;
+  int unsigned step;
+  int unsigned read_flushes;
+  int unsigned write_flushes;
+  int unsigned reads;
 
   fv_async_fifo #(
       .DEPTH(4)
@@ -94,6 +99,20 @@ module tb_fv_async_fifo_cex;
     end
   end
 
+  // Both sides must come back once the write reset is released
+  always @(posedge stale_in[4]) begin
+    if (step >= RUN_STEPS) begin
+      read_flushes += int'(u_stale.rd_flush);
+      reads += int'(u_stale.rd_pop);
+    end
+  end
+
+  always @(posedge stale_in[5]) begin
+    if (step >= RUN_STEPS) begin
+      write_flushes += int'(u_stale.wr_flush);
+    end
+  end
+
   // The FIFO pointers have no reset. Start them from the proof's values,
   // which the handshake is meant to make harmless.
   initial begin
@@ -108,12 +127,17 @@ module tb_fv_async_fifo_cex;
     release u_stale.u_dut.rd_gray_q;
   end
 
-  // The write side stays in reset after the trace, and the read side is
-  // clocked on with its ready low, so the offered word stays in view.
+  // After the trace the write side stays in reset and the read side is
+  // clocked on with its ready low, so a stale word would stay in view. Then
+  // the write reset is released and both sides run traffic, with the read
+  // clock three times slower than the write clock.
   initial begin
     stale_in = '0;
     stale_errors = 0;
-    for (int unsigned step = 0; step < RUN_STEPS; step++) begin
+    read_flushes = 0;
+    write_flushes = 0;
+    reads = 0;
+    for (step = 0; step < RUN_STEPS; step++) begin
       if (step < STEPS) begin
         apply(TRACE[step]);
       end else begin
@@ -121,7 +145,14 @@ module tb_fv_async_fifo_cex;
       end
     end
 
-    if (stale_errors == 0) begin
+    for (step = RUN_STEPS; step < RUN_STEPS + TRAFFIC_STEPS; step++) begin
+      apply({step[0], ((step % 6) >= 3), 2'b11, 1'b1, (step % 5) != 0});
+    end
+
+    if ((read_flushes != 1) || (write_flushes != 1) || (reads < MIN_READS)) begin
+      $error("no clean restart: %0d read flushes, %0d write flushes, %0d reads", read_flushes,
+             write_flushes, reads);
+    end else if (stale_errors == 0) begin
       $display("PASS tb_fv_async_fifo_cex");
     end
     $finish;
@@ -129,7 +160,7 @@ module tb_fv_async_fifo_cex;
 
   // Watchdog
   initial begin
-    #(RUN_STEPS * 2 * 1ns);
+    #((RUN_STEPS + TRAFFIC_STEPS) * 2 * 1ns);
     $fatal(1, "watchdog expired");
   end
 

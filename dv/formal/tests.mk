@@ -6,22 +6,16 @@
 SBY ?= sby
 FORMAL_RUNS := sync_fifo.flops3_prove sync_fifo.flops4_prove sync_fifo.flops3_cover \
   async_fifo.bmc_in_service async_fifo.cover_in_service \
+  async_fifo.bmc_any_reset \
   buffer_mgr.bmc buffer_mgr.cover
-
-# This run finds the flush handshake fault of the clock-crossing FIFO, which
-# tb_fv_async_fifo_cex replays in simulation. It stays out of the formal
-# target until the fault is fixed.
-FORMAL_KNOWN_FAILURES := async_fifo.bmc_any_reset
 
 FORMAL_TIMEOUT ?= 600
 
 formal_status = $(addprefix $(BUILD)/formal/,$(addsuffix .status,$(1)))
 
-.PHONY: formal formal-known
+.PHONY: formal
 formal: $(call formal_status,$(FORMAL_RUNS))
 	@echo "formal: $(words $(FORMAL_RUNS)) runs passed"
-
-formal-known: $(call formal_status,$(FORMAL_KNOWN_FAILURES))
 
 $(BUILD)/formal/%.status: FORCE
 	@mkdir -p $(BUILD)/formal
