@@ -1,0 +1,119 @@
+# Morbihan-TSN
+
+Morbihan-TSN is a time-sensitive Ethernet switch IP written in SystemVerilog
+for ASAP7. The cell switch has eight 1 Gb/s GMII ports, two 10 Gb/s 64-bit
+XGMII ports and a 64-bit AXI4-Stream host port around a 360 MHz shared-buffer
+core. The drive bridge is the same core with two GMII ports, for servo drives
+on a ring. Both are configured over a 32-bit AXI4-Lite slave and raise one
+level interrupt.
+
+```
+ GMII/XGMII rx -> MAC rx (FCS, pause, SFD timestamp) -> lane FIFOs ----+
+ host AXI4-Stream in (metadata header) ---------------------------------+-> write-slot arbiter -> cell buffer
+                                                                        |          | first cell   (4 banks x 128 bit)
+                                                                        |          v
+                                                                        |   forwarding pipeline: parser, stream id,
+                                                                        |   VLAN, FDB with learning and aging, class, trap
+                                                                        |          v decision
+                                                     end of frame ----->+-> commit: drops, admission, one enqueue per copy
+                                                                                   |
+   egress queues (8 classes per port) -> scheduler (strict priority, CBS) -> read engine
+        -> lane FIFOs -> MAC tx (tag edits, padding, FCS, pause) -> GMII/XGMII tx
+        -> host AXI4-Stream out (metadata header)
+ time unit (PTP master, replica per port and direction, PPS, captures), statistics and latency,
+ host timestamp FIFO, registers and table interface (AXI4-Lite), interrupt
+```
+
+## Features that work today
+
+- Port MACs for GMII (8 bits, 125 MHz) and 64-bit XGMII (156.25 MHz, start on
+  lane 0 or 4): FCS check and generation, padding, 802.3x pause in both
+  directions, per-port error and traffic counters, SFD timestamps in both
+  directions.
+- PTP time unit: seconds, nanoseconds and fraction, rate adjustment, offset
+  steps applied by every replica at the same master time with a 16-bit step
+  epoch, PPS output and two capture inputs.
+- Forwarding pipeline at one header per cycle: up to two VLAN tags, R-tag,
+  gPTP and LLDP recognition; stream identification by destination or source
+  MAC and VID in two 4-way hashed tables with a shared 32-entry CAM; VLAN
+  membership and untagging; a 4,096-entry FDB with hardware learning and
+  aging; flood and multicast masks; PCP-to-class maps; gPTP and LLDP trapped
+  to the host.
+- Shared buffer of 64-byte cells in four single-port banks, one cell write and
+  one cell read every four cycles, free list and cell chains, reference
+  counts, reserves and shared pools for cells and queue entries, express
+  lanes committed first.
+- Egress queues of eight classes per port, strict priority and a credit-based
+  shaper per class, a read-slot arbiter that serves lanes with a frame on the
+  wire first, tx records with drops counted on a tx reset.
+- Host port with metadata headers both ways, port-mask injection and
+  timestamp requests, and a host timestamp FIFO for gPTP event times.
+- Per-stream statistics with latency minimum, maximum, count and 56-bit sum,
+  snapshots with clear-on-read and an iterative divider for the average.
+- Register block with an indirect table interface and a C register header
+  (`sw/include/mtn_regs.h`).
+
+Frame preemption (802.1Qbu/802.3br), scheduled gates (802.1Qbv), frame
+replication and elimination (802.1CB), per-stream policing (802.1Qci) and the
+drive bridge's ring roles are not built yet. Their protocols are model-checked
+(`make model`, see `doc/protocol_models.rst`), and the review settled the
+rules they must keep (`doc/interface.rst`).
+
+## Layout
+
+| Folder | Contents |
+|---|---|
+| `rtl/` | RTL by unit, `cell_switch.f` and `drive_bridge.f` |
+| `dv/` | unit testbenches by unit, top-level testbench and model (`dv/top`, `dv/topregs`), mutants, protocol models, stimulus cases |
+| `doc/` | `interface.rst` (specification), `design_review.rst`, `test_plan.rst`, `protocol_models.rst`, `formal.rst`, `timing.rst`, `known_issues.rst` |
+| `syn/` | constraints |
+| `sw/include/` | register header |
+| `tools/` | the tool commands and their versions (`tools/README.rst`) |
+
+## Build and test
+
+The test command is `make ci`, which runs `lint`, `test`, `elab`, `perf`,
+`formal` and `mutants`. `.ci/run` installs what these need and calls it.
+
+| Target | What it runs |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on both variants, and the register header check |
+| `make test` | every unit and top-level test on its fixed seeds, from a random register state |
+| `make perf` | the full-size line-rate and express-latency runs (`tb_perf_*`) |
+| `make elab` | synthesis elaboration of both variants with no latch, loop, undriven or multiply driven net |
+| `make formal` | SymbiYosys proofs of the FIFOs and the buffer manager at small sizes (`doc/formal.rst`) |
+| `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy |
+| `make coverage` | line and branch coverage under Verilator (not in CI) |
+| `make model` | the Murphi models (not in CI) |
+| `make synth` | synthesis and timing of the cell switch at 360 MHz (not in CI) |
+
+## Measured results
+
+The figures below were measured on this tree by the make target named in
+each row. The targets are those of the requirements.
+
+| Result | Measured | Target | Make target (test) |
+|---|---|---|---|
+| Loss at line rate on all ports, 64-byte frames, 2,000 frames per 1G port and 20,000 per 10G port | 0 of 56,000 | zero loss | `perf` (`tb_perf_linerate_64`) |
+| The same with 1,518-byte frames | 0 of 56,000 | zero loss | `perf` (`tb_perf_linerate_1518`) |
+| The same with mixed frame sizes | 0 of 56,000 | zero loss | `perf` (`tb_perf_linerate_mixed`) |
+| Express latency, last ingress byte to egress SFD, flood bursts ahead | 223 ns at 10G, 1,286 ns at 1G | 500 ns, 2 us | `test` (`tb_top_express`) |
+| Express latency with lower-class load on the same port | 1,297 ns at 10G, 11,446 ns at 1G | 500 ns, 2 us | `perf` (`tb_perf_latency`), missed: preemption is not built |
+| Worst timestamp error against the model's wire time | 5.3 ns on GMII, 5.3 ns on XGMII | one line period (8 ns, 6.4 ns) | `test` (`tb_top_trap`, `tb_top_tsfifo`) |
+| Worst replica error against the master, drifting line clocks | 4.0 ns at 125 MHz, 3.2 ns at 156.25 MHz | one line period | `test` (`tb_time_replica`) |
+| Destination-keyed streams with random keys accepted | 1,024 of 1,024, 6 in the CAM | all | `test` (`tb_top_streams`) |
+| Core clock, worst setup slack at the slow corner | +10 ps at 360 MHz | no negative slack | `synth` |
+| 10G receive clock, worst setup slack | -91 ps (port 9, time replica) | no negative slack | `synth`, missed |
+| Other clocks, worst setup slack | +196 ps or more | no negative slack | `synth` |
+| Size of the cell switch | 1,375,637 cells, 341,816 of them flops, and 888 RAM macros | | `synth` |
+| Line and branch coverage of the RTL by the unit tests | 99.2% and 98.1% | 90% | `coverage` |
+
+Coverage counts the unit tests only. Of the top-level tests, `tb_top_smoke`
+has been built and run under Verilator, and none is yet part of the coverage
+run. Of the 30 mutants (`make mutants`), 29 are killed by their tests and one
+is waived with its reason in `dv/mutants/waivers.tsv`.
+
+## Known issues
+
+The known issues, failing tests, missed targets and features not yet built
+are listed in `doc/known_issues.rst`.
