@@ -23,8 +23,8 @@ Features not built
 * Layout (``make pnr``), equivalence of the netlist, netlist simulation from
   unknown values, and the fast corner have not been run. Hold timing has not
   been checked.
-* Formal proofs and line and branch coverage are not yet part of CI. The
-  coverage figure counts the unit tests only, because each top-level test is
+* Line and branch coverage is not yet part of CI, and no threshold is set.
+  The coverage figure counts the unit tests only, because each top-level test is
   a whole-switch build of several CPU-minutes under Verilator. The cover
   points counted are the RTL's own, not the test plan's.
 
