@@ -73,7 +73,9 @@ rules they must keep (`doc/interface.rst`).
 ## Build and test
 
 The test command is `make ci`, which runs `lint`, `test`, `elab`, `perf`,
-`formal` and `mutants`. `.ci/run` installs what these need and calls it.
+`formal` and `mutants`. `.ci/run` installs what these need and calls it
+with one job per core. On 8 cores it took 25 minutes, most of it the
+1,518-byte line-rate run of `perf`.
 
 | Target | What it runs |
 |---|---|
