@@ -21,28 +21,7 @@ module tb_bridge_regs;
   always #1.389 clk = ~clk;
   always #4.0 gmii_clk = ~gmii_clk;
 
-  // BUS
-  logic [19:0] axil_awaddr;
-  logic axil_awvalid;
-  logic axil_awready;
-  logic [31:0] axil_wdata;
-  logic [3:0] axil_wstrb;
-  logic axil_wvalid;
-  logic axil_wready;
-  logic [1:0] axil_bresp;
-  logic axil_bvalid;
-  logic axil_bready;
-  logic [19:0] axil_araddr;
-  logic axil_arvalid;
-  logic axil_arready;
-  logic [31:0] axil_rdata;
-  logic [1:0] axil_rresp;
-  logic axil_rvalid;
-  logic axil_rready;
-  logic irq;
-  logic pps;
-  logic [1:0] capture;
-  int errors;
+  `include "topregs_bus.svh"
 
   // Line ports idle
   logic [N_GMII-1:0][7:0] gmii_txd;

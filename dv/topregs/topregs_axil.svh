@@ -1,5 +1,5 @@
 // AXI4-Lite master tasks with separate channel control, included in a testbench module.
-// The module declares clk, the axil_* signals and an int errors.
+// The module declares clk and includes topregs_bus.svh ahead of it.
 
 localparam logic [1:0] RESP_OKAY = 2'b00;
 localparam logic [1:0] RESP_SLVERR = 2'b10;
