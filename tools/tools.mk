@@ -6,10 +6,12 @@ SYN ?= gatesyn
 PNR ?= laypnr
 EQC ?= eqcheck
 
-# $(call sim_run,FILELIST,TOP,SEED,LOG,DUT_MODULE)
+# $(call sim_run,FILELIST,TOP,SEED,LOG,DUT_MODULE,PLUSARGS)
 # Every register of the DUT module starts from a random state drawn from SEED.
+# The simulator keeps no compiled design between runs (its --cache is not used
+# by sim), but a whole-switch compile takes about 3 s of a run of minutes.
 sim_run = $(SIM) sim -F $(1) --top $(2) --seed $(3) \
-  $(if $(5),--two-state=random:$(3) --two-state-module $(5)) > $(4) 2>&1
+  $(if $(5),--two-state=random:$(3) --two-state-module $(5)) $(6) > $(4) 2>&1
 
 # $(call sim_lint,FILELIST,TOP)
 sim_lint = $(SIM) sim -F $(1) --top $(2) --lint-only
