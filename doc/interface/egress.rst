@@ -44,7 +44,13 @@ the sections below, the egress unit has these ports for the gates.
      - in
      - used only when the parameter ``EXTERNAL_GATES`` is set, in which
        case it replaces the gate engines (a testbench drives it). The
-       switch ties it to zero.
+       switch ties it to zero. With ``EXTERNAL_GATES`` the run figures
+       are measured from ``gate_status_i`` instead: no hold limit, and per
+       class the longer of its last two whole windows, or the one still
+       open when that is longer, each from its first to its last open cycle
+       on the master time. Windows that a step crosses are not counted, and a
+       class with fewer than two whole windows seen drops no copy for its
+       window
 
 Queues
 ------
@@ -96,6 +102,8 @@ eligible:
 * its gate is open and the head copy passes length-aware admission (line
   ports only),
 * its shaper is disabled or its credit is zero or more,
+* its queue has no copy in flight whose latest start has passed or will
+  pass within 16 ns (see latest start),
 * its port is in service, which means that the port's tx side is active
   and no tx reset of the port is still being cleaned up,
 * no copy was selected on the port in the five cycles before, so that the
@@ -119,10 +127,15 @@ Gates and length-aware admission
 Each line port has a gate engine whose status (``gate_status_t``) gives,
 per class, whether the gate is open and ``remain``, the time in ns until it
 closes or may close, with all ones when no close is within the engine's
-horizon. A class is eligible only while its gate is open and its head copy
-fits, which means it can end on the wire before ``remain`` runs out when it
-starts after every byte already selected on the port and after the worst
-path from selection to the wire. The host port has no gates.
+horizon. Its run figures (``gate_runs_t``) add ``hold_remain``, the time
+until the MAC hold may next rise, and the window figures that the too-long
+rule uses. Both come from the run tables of the gate engine, so they are
+exact for any list (see the section on scheduled gates for the few cycles
+in which they are below the truth). A class is eligible only while its gate
+is open and its head copy fits, which means it can end on the wire before
+``remain`` runs out when it starts after every byte already selected on the
+port and after the worst path from selection to the wire. The host port has
+no gates.
 
 The figures below are in bytes on the wire and ns. k is the port's
 addFragSize from ``ADMIT`` (3 after reset, the worst case, since the MAC's
@@ -157,6 +170,11 @@ A head copy of a class on lane x fits when ``remain`` is all ones, or when
 
   t(B_x) + D_x + 8 + t(N) <= remain
 
+A copy on the preemptable lane of a port with ``preempt_active_i`` set must
+also pass the same sum against ``hold_remain`` when ``hold_limited`` is
+set, so its first fragment (N) ends before the hold rises, whose time
+already has ``HOLD_ADVANCE`` taken off.
+
 The 8 ns cover the age of the inputs. The scheduler registers t(B_x) + D_x
 + 8 per port and t(N) per queue, and compares their sum with ``remain`` in
 the cycle before the selection, so ``remain`` is one cycle old (2.8 ns) and
@@ -165,14 +183,16 @@ pause of a port after a selection and the head's settling time above make
 sure that both already include every selection and head change.
 
 The flag uses the gate status as the gate engine reports it. A pending
-configuration change or time step shows in ``remain`` as an earlier close,
-and the admission treats it like any other close.
+configuration change or time step shows in ``remain`` as a close, and the
+admission treats it like any other close. A class that the new list keeps
+open at Tc is bounded by its close in the new list, so a copy selected
+before the change fits, and takes the latest start of, the list in force
+when it is projected to start.
 
 MAC tx starts no preemptable frame while a hold is in effect. A class on the
 preemptable lane of a port with ``preempt_active_i`` set is therefore not
 eligible in a cycle in which the ``hold`` of the port's gate status is high,
-even with its gate open. A copy selected in the last cycles before the hold
-rises can still be held at MAC tx and come back late.
+even with its gate open.
 
 Latest start
 ------------
@@ -198,6 +218,13 @@ another epoch. "Earlier" is decided as MAC tx decides "after", with the
 seconds compared modulo 4. So if a copy is late, every later copy of its
 queue already on its way is late too, and no copy of a queue passes
 another.
+
+A copy never takes a latest start that has already passed. The scheduler
+keeps the latest start of the last copy selected from each queue, and while
+a copy of the queue is in flight and that value is valid and of another
+epoch than now, or less than 16 ns after now, the class is not eligible.
+It becomes eligible again with the outcome of its copies in flight, so the
+next copy is selected with a latest start of its own.
 
 The value is in the read engine four cycles after the selection, before
 the second word can be read.
@@ -233,40 +260,28 @@ Copies too long for their window
 --------------------------------
 
 A copy that can never fit its gate would block its class, so it is dropped
-at the head of its queue. A class of a line port counts a miss at the end
-of every window of its gate (the first cycle that ``open`` is clear again)
-when the same head copy has been its head, with its admission flag current,
-since the window opened, and has not fit it from an empty port. The copy
-fits the window when t(N) + D_x + 8 <= ``remain`` in some cycle of the
-window, or when the window lasted at least t(N) + D_x + 8. The length of a
-window is measured on the master time, from its first open cycle to its
-last one, so a close that the gate engine reports early, because its
-lookahead does not reach the real one, causes no miss. A window in which
-the copy fit, or a new head, clears the count. The head copy is dropped when
-the count reaches the too-long windows field of ``ADMIT`` (2 after reset, 0
-turns the drop off). We set it to the number of windows of the class in one
-cycle of its gate list plus one, so that a copy that fits any window of the
-list is never dropped. The rule does not look at the hold, so a copy of a
-preemptable class that is open only while a hold is in effect is not
-dropped. It waits at the head of its queue for another list.
+at the head of its queue as soon as its admission flag is current. With
+``windows_known`` set in the run figures of its port, the head copy of a
+class of a line port on lane x is dropped when
 
-A time step or a new list moves the position in the gate cycle, so the
-windows before and after it do not follow each other as the list gives
-them. The counts therefore restart as follows, and a window that is open
-at the restart does not count:
+  t(N) + D_x + 12 > V
 
-* every count of every port, from the cycle in which the epoch of ``now``
-  changes to four cycles after it,
-* the counts of a port in every cycle in which its gate status marks a new
-  list (see the gate engine), which covers a configuration change taking
-  effect at Tc,
-* the counts of a port in the cycle in which its too-long windows field
-  changes, since software writes it with each new list. No copy of the port
-  is dropped for missed windows in that cycle.
+with N and D_x as for admission, and V the class's ``free_window`` for a
+class on the preemptable lane of a port with ``preempt_active_i`` set, or
+its ``window`` otherwise. The 12 ns are the 8 ns of admission and 4 ns for
+the first cycle of a window and the rounding of ``remain``. The figures are
+the longest usable windows of the class in the running list and in a
+pending list whose run table is valid, so a copy that fits a window of
+either list waits for it, and a copy that fits none goes at once. A copy of
+a preemptable class that is open only while the hold is set has a
+``free_window`` of 0 and is dropped.
+
+With ``windows_known`` clear (no list runs with a valid run table, or the
+gates are disabled) no copy is dropped for its window. Software sets no
+window count.
 
 A head copy whose wire length is above the ``MAX_SDU`` of its queue (when
-not zero) is dropped the same way as soon as its admission flag is current,
-with no window to wait for.
+not zero) is dropped the same way.
 
 A dropped copy is taken from its queue, or from the front of its lane's
 returned FIFO when it came back late, in a cycle in which no lane selects.
@@ -527,10 +542,21 @@ no event, so a stray record never counts against a stream or pops a later
 copy. The MAC returns no such record, and an assertion flags one.
 
 Every egress event carries the copy's stream and ingress timestamp. At most
-one event leaves per cycle, taken in this order: a copy aborted by a tx
-reset, a copy flushed by a tx reset, a tx record, a host copy sent, a copy
-dropped as too long. A flush step, a record that releases and a too-long
-drop also wait for a cycle in which the read engine does not release.
+one event leaves per cycle (``sev_valid_o``, ``sev_o``), taken in this
+order: a copy aborted by a tx reset, a copy flushed by a tx reset, a tx
+record, a host copy sent, a copy dropped as too long. A flush step, a record
+that releases and a too-long drop also wait for a cycle in which the read
+engine does not release.
+
+``sev_ready_i`` is the statistics unit's ready (see Events in Statistics and
+latency). While it is low nothing that gives an event starts: no tx record
+is taken (a late record included), the walk after a tx reset waits, no host
+copy is taken, no too-long drop leaves, and the read engine does not finish
+an aborted copy that must give its own drop event. Each waits in place, so
+no event is lost and the order above is kept. A copy that the read engine
+started to finish before ``sev_ready_i`` fell still gives its event, which
+is why the unit keeps room for two events in flight. Lanes and their reads
+go on, so a lane whose pending FIFO fills stops starting copies.
 
 Tx reset of a port
 ------------------
@@ -553,25 +579,40 @@ Queued and returned copies stay. Every copy is thus counted exactly once as
 sent or dropped, and released exactly once.
 
 A tx reset also flushes the records still in the port's record crossing,
-although their copies left the wire. So that these count as sent, the port
-reports with ``tx_written_i[p][x]`` how many records it wrote for lane x
-since its previous ``tx_flush_i`` pulse (4 bits, wrapping), a value that
-must be final in the cycle of the pulse, and sets ``tx_written_valid_i[p]``.
-In the pulse cycle each lane takes lost = tx_written - records taken from
-the crossing since the previous pulse, modulo 16. Every record taken counts,
-a record taken in the pulse cycle and a stray record with no pending copy
-included. A pulse that comes while the walk of an earlier one still waits
-adds its lost records to those that walk has not yet reported. The walk
-reports the first lost pending copies of the lane as ``STAT_SENT``,
-releases them and counts them in ``SENT``. Their egress
-timestamp is lost, so the event has reason ``DROP_PORT_RESET``, which tells
-the statistics unit to take no latency sample and not to count
-lat_skipped. Its egress timestamp is the inverse of the ingress epoch with
-seconds and ns zero, so that a reader of the epochs alone takes no sample
-either. No timestamp event is sent for such a copy. The other pending copies
-are port-reset drops as above. A lost record of a copy that was late, or
-that the MAC discarded, is also counted as sent. With
-``tx_written_valid_i`` low no record is taken as lost.
+although most of their copies left the wire. So that each of these counts
+as it ended, the port reports per lane x:
+
+* ``tx_written_i[p][x]``, how many records it wrote for the lane since its
+  previous ``tx_flush_i`` pulse (4 bits, wrapping),
+* ``tx_sent_i[p][x][k]``, the sent bit of the record written k + 1 records
+  before the last one, for k from 0 to 7 (bit 0 is the last record
+  written).
+
+Both must be final in the cycle of the pulse, and ``tx_written_valid_i[p]``
+is set. In the pulse cycle each lane takes lost = tx_written - records taken
+from the crossing since the previous pulse, modulo 16. Every record taken
+counts, a record taken in the pulse cycle and a stray record with no pending
+copy included. The lost records belong to the first lost pending copies of
+the lane, oldest first, so the i-th pending copy (from 0) has the record
+whose sent bit is ``tx_sent_i[p][x][lost - 1 - i]``. A pulse that comes
+while the walk of an earlier one still waits adds its lost records, with
+their sent bits, behind those that walk has not yet reported.
+
+The walk reports each pending copy of the port in order, one per cycle:
+
+* A copy whose lost record was sent is ``STAT_SENT``, released and counted
+  in ``SENT``. Its egress timestamp is lost, so the event has reason
+  ``DROP_PORT_RESET``, which tells the statistics unit to take no latency
+  sample and not to count lat_skipped. Its egress timestamp is the inverse
+  of the ingress epoch with seconds and ns zero, so that a reader of the
+  epochs alone takes no sample either. No timestamp event is sent for such
+  a copy.
+* A copy whose lost record was late or discarded (sent=0) is a port-reset
+  drop. A late copy is not returned, because its port has been reset, and
+  it is not counted in ``LATE``.
+* Every other pending copy is a port-reset drop.
+
+With ``tx_written_valid_i`` low no record is taken as lost.
 
 Each copy that the walk reports, as sent or as a drop, ends its flight as a
 tx record would. Its length leaves the port's projection, it no longer
@@ -679,8 +720,8 @@ by the shaper one cycle later.
    * - 0xA40 + 4p
      - ``ADMIT[p]``
      - RW
-     - 0x23
-     - Line port p: bits 1:0 addFragSize k, bits 7:4 too-long windows
+     - 0x3
+     - Line port p: bits 1:0 addFragSize k. Other bits read 0
    * - 0xA80 + 4p
      - ``LATE[p]``
      - RO

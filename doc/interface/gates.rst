@@ -11,9 +11,12 @@ Each engine is one instance of the generic list engine ``mtn_gate_list``. It
 holds an admin list and two oper banks of 256 entries in single-port RAMs,
 prepares a requested change while the old list runs, computes each next gate
 change ahead of time from a short queue of upcoming entries, and moves to
-the right entry at once when the time is stepped. The per-stream policing
-unit builds its stream gates from the same engine with one gate per list,
-without the time left and the hold.
+the right entry at once when the time is stepped. Beside each oper bank it
+keeps a run table, built when the list is prepared, that gives for every
+entry the time to each class's next close, so the time left is exact for
+any list. The per-stream policing unit builds its stream gates from the
+same engine with one gate per list, without the time left, the run tables
+and the hold.
 
 Gate lists
 ----------
@@ -53,52 +56,137 @@ unit can move a change by at most one cycle.
 
 ``remain[c]`` in that cycle is 0 when class c is closed. Otherwise it is the
 time from t to the next close of c, rounded down to whole nanoseconds and
-capped at 2^24 - 1, or a lower value when the engine cannot yet see that
-far. The next close counts these possible closes:
+capped at 2^24 - 1. The next close is the earliest of these:
 
-* the start of the next entry that closes c, in this list or in the list of
-  a pending change,
-* the change time Tc, while a change is pending and the first entry of the
-  new list closes c,
+* the next close of c in the running list, from its run table (see run
+  tables),
+* while a change is pending and the running list keeps c open until Tc: Tc
+  if the first entry of the new list closes c or the new list's run table is
+  not valid yet, and otherwise Tc plus the run of c from the new list's
+  first entry,
 * while a change is being prepared (its first 300 cycles), the earliest
   change time the request allows, for every class, from the fourth cycle
   after the cycle in which the ``CONFIG_CHANGE`` write's ``ready`` is high,
 * ``step_at``, from the second cycle after ``time_bcast_i.step_pending``
   rises until the step, for every class.
 
+The running list keeps c open until Tc when its next close is at or after
+Tc, and also when the cycle in progress is the one that the change extends
+to Tc and c stays open to the end of that cycle's last entry.
+
 ``remain[c]`` is all ones only when no close is due within 2^24 - 1 ns: the
 gates are disabled, or no list runs and no change is pending, or c is open in
 every entry of the running list and neither a change nor a step is pending.
 
-A closed class normally reports ``remain`` 0. In the first cycle of a new
-oper list (the cycle of ``changed_o``) every closed class reports 1 instead.
-When the new list opens every class in that cycle, the mark moves to the
-first later cycle in which a class is closed. The scheduler restarts its
-too-long counts for the port at this mark.
+The value is exact with these exceptions, in each of which it is below the
+truth:
 
-The engine looks ahead through the eight entries that follow the current
-one, in this list and across cycle ends and a pending change. A close
-further ahead is reported as the time to the start of the eighth entry, which
-is below the truth.
+* A run that goes on for more than 2^20 - 1 ns past the end of the current
+  entry counts as ending there.
+* In the first 8 cycles of a new oper list (from the cycle of
+  ``changed_o``) and in the first 8 cycles after a step, a class may report
+  0 while the run table's read passes its pipeline. The value is exact from
+  the ninth cycle.
+* While the running list's own run table is not valid, every class reports
+  0. This happens only after a step that takes a pending list into force
+  before its walk has finished.
 
-After the acceptance of a change and after a step the lookahead refills,
-and until the entry that closes a class is in, ``remain`` of the class is 0
-or below the truth. Counting the first cycle after the step (or after the
-acceptance) as cycle 1, the entry k places ahead (k from 1 to 8) is in from
-cycle 10 + k at the latest, plus at most:
+``hold_remain`` is the time from t until ``hold`` next rises, rounded down
+and capped at 2^24 - 1, with ``hold_limited`` set. It is 0 while ``hold``
+is high. It counts the start of the next entry of the running list whose
+hold level is set, less ``HOLD_ADVANCE`` and less the 6 ns by which hold
+may rise early. Whatever the new list holds, a change being prepared bounds
+it at the earliest change time less the same advance (from the fifth cycle
+after the request), a pending change at Tc less the advance, and a pending
+step at ``step_at``. ``hold_limited`` is clear, and ``hold_remain`` all
+ones, when the gates are disabled, when no list runs and none is pending,
+and when no entry of the running list sets the hold level and neither a
+change nor a step is pending. The exceptions listed for ``remain`` hold for
+``hold_remain`` too.
 
-* one for each cycle end that the refill crosses after it has read two or
-  more entries of the ending cycle,
-* two for a cycle end after a single entry,
-* three when the position is in the last entry of its cycle, so that the
-  refill starts with a cycle end,
-* two more for an old cycle that a pending change cuts short, because the
-  first entry past the cut is read before it is found to be cut,
-* one for each oper table read of the list during the refill.
+Run tables
+----------
 
-A close up to seven entries ahead with no cycle end before it is therefore
-exact from cycle 17, and a close in the lookahead that the refill reaches
-across one cycle end, with no table read, from cycle 21.
+Each oper bank has a run table with one row per entry that starts inside
+the cycle. We build it when the list is copied into the bank, from the
+entry offsets, the gate states and the hold levels of the list:
+
+* ``end``: the offset of the entry's end in the cycle, which is the next
+  entry's offset, or the cycle time for the last entry inside the cycle
+  (its truncation or extension to the cycle end),
+* ``after[c]``: the time from the entry's end to the next close of class c,
+  counting the list as repeating without end, saturated at 2^20 - 1 ns. It
+  is 0 when the next entry closes c,
+* ``hold_after``: the time from the entry's end to the start of the next
+  entry whose hold level is set, saturated the same way, and 0 when the next
+  entry sets it.
+
+The time spent in the entry is not stored. With S the start of the cycle
+in progress, the next close of an open class c is S + ``end`` + ``after[c]``
+of the current entry. The run of c from the start of an entry that opens it
+is its open window, and the engine records per class:
+
+* ``window[c]``: the longest open run of c in the cycle, wrapping across the
+  cycle end, saturated at 2^20 - 1 ns (saturated when c is open in every
+  entry),
+* ``free_window[c]``: the longest time, over the entries that open c while
+  their hold level is clear, from the entry's start to the earlier of the
+  next close of c and the next hold rise (the start of the next entry that
+  sets the hold level, less the ``HOLD_ADVANCE`` in force when the table is
+  built and less the 6 ns by which hold may rise early, as for
+  ``hold_remain``), and 0 when there is none. A hold that never comes, or
+  comes 2^20 - 1 ns or more after the entry's start, does not limit it.
+
+The table is built in two passes. The copy of the admin list into the bank
+(the first pass, forward) also finds, per class, the offset of the first
+entry inside the cycle that closes it and the offset of the first entry
+that sets the hold level, which is the state at the wrap across the cycle
+end. A walk backward from the last entry inside the cycle to entry 0 then
+writes the rows, one entry per cycle, and the records of the windows. It
+starts when the copy has ended and ends at most 2 x 256 + 16 cycles after
+t0, later by one cycle for each bank read of a step search (ten at most),
+which goes first. Table commands and the lookahead give way to the walk
+while it reads the bank. The walk takes longer than the 300 cycles to the
+acceptance, which we kept, so a list can be accepted before its table is
+valid.
+
+Each run table has a valid flag. It is cleared when a change request is
+taken for its bank or the gates are disabled, and set when the walk ends.
+Until the flag is set, every class that the running list keeps open
+until Tc closes at Tc at the latest, and the pending list takes no part in
+the window figures below. Tc is at least 4,096 ns (1,474 cycles) after t0,
+so the walk always ends well before Tc, unless a step takes the pending
+list into force first (see time steps).
+
+The figures that the scheduler takes (``gate_runs_o[p]``, a
+``gate_runs_t``) are registered with the gate status:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Contents
+   * - ``windows_known``
+     - a list runs and its run table is valid
+   * - ``window[c]``
+     - the larger ``window[c]`` of the running list and of a pending list
+       whose table is valid, ns, 20 bits
+   * - ``free_window[c]``
+     - the larger ``free_window[c]`` of the same lists, ns, 20 bits
+   * - ``hold_limited``
+     - a hold rise is in sight
+   * - ``hold_remain``
+     - ns until ``hold`` may rise, 24 bits
+
+Without a running list with a valid table, and while the gates are
+disabled, ``windows_known`` is clear and the scheduler drops no copy for its
+window. With no list running the gates follow ``ADMIN_GATE_STATES`` until
+Tc, so a pending list alone does not judge a copy. The window figures follow a new table from the second cycle after
+its walk ends, and a list that leaves (at Tc or at a step) from the second
+cycle after.
+
+A time step needs no walk, because the rows are relative to the cycle
+start. The position found during the step lead gives the entry and S.
 
 MAC hold
 --------
@@ -116,7 +204,8 @@ entry and falls when a release entry starts. The end of the window is taken
 up to 6 ns late, so hold can rise up to 6 ns early, and a new
 ``HOLD_ADVANCE`` is used from the fourth cycle after its write. Release is
 not advanced. A hold advance must stay within the lookahead of eight
-entries.
+entries. ``free_window`` takes the ``HOLD_ADVANCE`` in force when the run
+table is built, so software writes it before ``CONFIG_CHANGE``.
 
 Configuration change
 --------------------
@@ -145,7 +234,8 @@ change. The change time is computed with the setup margin of 4,096 ns:
 * ``CONFIG_CHANGE_TIME`` shows Tc from at most 300 cycles after t0 on.
 
 The engine copies the admin list into its free oper bank and checks the
-entry lengths. It accepts the change exactly 300 cycles after t0. If the
+entry lengths, then walks the copy backward to build its run table (see run
+tables). It accepts the change exactly 300 cycles after t0. If the
 list breaks the 32 ns rule, it counts the error then and clears
 ``CONFIG_PENDING``. A time step that becomes pending during these 300 cycles
 cancels the change and counts an error.
@@ -191,6 +281,11 @@ reaches ``step_at``.
 * The entry is the last one inside the cycle whose offset is at most P - S,
   and its state is shown from the first cycle after the step.
 * Every cycle of the old list after a step counts as starting after A.
+
+The run table gives ``remain`` and ``hold_remain`` from the ninth cycle
+after the step. A step that takes a pending list into force while its walk
+still runs leaves every class at ``remain`` 0 until the walk ends, at most
+256 cycles.
 
 The next entry after P can land up to eleven cycles late if it starts less
 than 31 ns after P, while the lookahead is rebuilt. For the same eleven cycles
@@ -369,10 +464,15 @@ List engine
 -----------
 
 ``mtn_gate_list`` runs one list with the behaviour above, and ``mtn_gates``
-adds the registers and the table decode. The engine's outputs are registered
+adds the registers and the table decode. Inside the engine,
+``mtn_gate_prepare`` takes a change and copies the list, ``mtn_gate_step``
+finds the position at a step, ``mtn_gate_timeline`` runs the entries,
+``mtn_gate_runs`` builds the run tables and ``mtn_gate_remain`` gives the
+time left. The engine's outputs are registered
 and follow the same timing for any number of gates. The policing unit uses
 it with ``HOLD_OPS`` = 0, where ``hold_o`` stays low, and ``REMAIN`` = 0,
-where ``remain_o`` stays all ones. Times are
+where ``remain_o`` and ``hold_remain_o`` stay all ones, ``windows_known_o``
+and ``hold_limited_o`` stay low, and no run table is built. Times are
 ``mtn_gate_pkg::gate_time_t`` (48 bits of seconds and 30 bits of nanoseconds
 below 10^9). All ports are in the core domain, and ``change_i`` is the
 request that the register section calls t0.
@@ -410,7 +510,7 @@ acceptance time (1,000 ns) are ``MARGIN_NS`` and ``ACCEPT_NS`` of
      - upcoming entries kept for ``remain_o``
    * - ``REMAIN``
      - 1
-     - 0: no time left, ``remain_o`` all ones
+     - 1: run tables, time left and window figures. 0: none of them
    * - ``ACCEPT_CYCLES``
      - 300
      - acceptance delay of a change
@@ -499,6 +599,17 @@ acceptance time (1,000 ns) are ``MARGIN_NS`` and ``ACCEPT_NS`` of
    * - ``remain_o[N_GATES]``
      - out
      - registered, ns until the gate closes or may close, 24 bits
+   * - ``hold_remain_o``, ``hold_limited_o``
+     - out
+     - registered, ns until ``hold_o`` may rise (24 bits), and whether a
+       rise is in sight
+   * - ``window_o[N_GATES]``, ``free_window_o[N_GATES]``
+     - out
+     - registered window figures of the running and pending lists, ns, 20
+       bits, saturating
+   * - ``windows_known_o``
+     - out
+     - registered, the window figures come from a list
    * - ``hold_o``
      - out
      - registered MAC hold request, advanced by ``hold_advance_i``

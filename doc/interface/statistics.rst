@@ -90,11 +90,24 @@ each other within one epoch, which a correct time unit never produces.
 
 The unit takes one event per core cycle, and back-to-back events to one
 record are exact. The ingress and egress inputs each have an eight-entry
-FIFO and no backpressure. When both hold events they are served in turn, so
-a burst at the full rate of both inputs (one egress event per cycle and one
-ingress event every two cycles) may last 16 cycles before it must pause. The
-switch produces under a quarter of the unit's rate on average. An overflow
-would lose events and is caught by an assertion.
+FIFO. When both hold events they are served in turn.
+
+* The ingress input has no backpressure. Commit sends at most one event
+  every two cycles, and the turn gives the ingress FIFO at least every
+  other cycle, so it never holds more than two events.
+* The egress input has a ready, ``eev_ready_o``. It is high while the egress
+  FIFO has room for at least three more events. The egress side starts no
+  new event while it is low, and at most two events that it started before
+  ``eev_ready_o`` fell still arrive, in the next two cycles. Every event is
+  taken, so none is ever lost, and an assertion checks that neither FIFO
+  overflows.
+
+The egress side holds its tx records, the walk after a tx reset, host copies
+sent and too-long drops while ``eev_ready_o`` is low (see Tx records and
+events in Egress). A tx reset of every port at once walks up to 8 copies
+per lane, one event per cycle, which the ready paces to the rate at which
+the unit drains them. The switch produces under a quarter of the unit's
+rate on average.
 
 Copy count
 ^^^^^^^^^^

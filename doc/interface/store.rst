@@ -139,6 +139,12 @@ the oldest one.
 ``lane_ready_o`` is low while the lane's staging is full, until the free list
 is built, and while a port reset of the lane is pending.
 
+A frame from a line lane never takes more than 32 cells, because the MAC
+cuts every frame at its ``MAX_LENGTH``, which cannot exceed 2,048 bytes, and
+writes at most 128 words of it. A good frame is then at most 2,044 stored
+bytes (``MAX_STORED_BYTES``). A host frame is closed after 2,008 bytes (see
+Host port). A frame over 32 cells is asserted against, not handled.
+
 Sizing
 ^^^^^^
 
@@ -561,10 +567,14 @@ Ticks, timeouts and latent errors
 Replication has its own tick: once the sweep after reset is over, a tick
 comes every ``TICK_CYCLES`` core cycles (360,000 by default, 1 ms at
 360 MHz), and ``TICK`` counts them modulo 65,536. The tick is free running on
-the core clock, so it follows neither the PTP time nor its steps. A latent
-test comes on the tick at which the ticks counted since the previous test
-(or since reset) reach ``LATENT_PERIOD``, and a latent reset likewise with
-``LATENT_RESET_PERIOD``. A period of 0 disables it.
+the core clock, so it follows neither the PTP time nor its steps.
+
+Each recovery record has its own latent test period and latent reset
+period in ticks (frerSeqRcvyLatentErrorPeriod and
+frerSeqRcvyLatentResetPeriod of the standard, up to 65,535 ticks), and the
+tick of its last latent test and of its last latent reset. A period of 0
+disables that step. A state-view write sets both ticks to the current
+``TICK``. Only sweep visits run latent tests and resets, never frames.
 
 After every tick a sweep visits every record of both recovery tables once,
 in index order, in cycles that frames and table commands leave (see
@@ -575,16 +585,27 @@ times out within one sweep of its tick even when no frame comes. Since every
 frame applies step 1 itself, the outcome of a frame never depends on when
 the sweep passes, and only the time at which ``RESETS`` advances does.
 
-On a latent test, a record with latent detection enabled, paths P and
-difference M is in error when (P - 1) x latent passes - latent discards is
-greater than M (P below 2 counts as 1). An error pulses
-``irq_frer_latent_o`` and advances ``LATENT_ERRORS``, and ``LATENT_LAST``
-names the record (the sequence record when an individual and a sequence
-record are found in error in the same cycle). On a latent reset, a record
-with latent detection enabled clears both latent counts and counts
-``LATENT_RESETS`` + 1. The standard
-gives each function its own test and reset periods; here the two periods
-are common to all functions, and the paths and difference are per record.
+A sweep visit at tick T to a record with latent detection enabled runs,
+after the timeout of step 1:
+
+1. A latent test, when the test period P_test is not zero and (T - test
+   tick) modulo 65,536 is at least P_test. The test tick becomes T. The
+   record is in error when (P - 1) x latent passes - latent discards is
+   greater than the difference M, with P the record's paths (P below 2
+   counts as 1). An error pulses ``irq_frer_latent_o`` and advances
+   ``LATENT_ERRORS``, and ``LATENT_LAST`` names the record (the sequence
+   record when an individual and a sequence record are found in error in
+   the same cycle).
+2. A latent reset, when the reset period is not zero and (T - reset tick)
+   modulo 65,536 is at least that period. The reset tick becomes T, both
+   latent counts are cleared and ``LATENT_RESETS`` + 1. A test due at the
+   same visit uses the counts before the reset.
+
+Because every tick starts a sweep, a step with period N comes at the sweep
+of the N-th tick after the previous one. When ticks are merged into one
+sweep, the step comes at that sweep and the next one is counted from its
+tick. A record with latent detection disabled runs neither step and keeps
+its ticks.
 
 Counters
 ^^^^^^^^
@@ -716,10 +737,17 @@ record after its command. A read answers with both as they are.
    * - 5
      - 15:0, 31:16
      - read only: latent passes, latent discards
+   * - 6
+     - 15:0, 31:16
+     - latent test period, latent reset period, in ticks (0 disables)
+   * - 7
+     - 15:0, 31:16
+     - read only: tick of the last latent test, tick of the last latent
+       reset
 
 A write of the state view sets the configuration and restarts the function
-in TakeAny with a clear history, RecovSeqNum 0, pass tick 0 and no latent
-counts. It does not count as a reset and leaves the counters as they are.
+in TakeAny with a clear history, RecovSeqNum 0, pass tick 0, no latent
+counts, and both latent ticks at the current ``TICK``. It does not count as a reset and leaves the counters as they are.
 In the counter view, word i is counter i in the order of Counters above, and
 a write sets all eight counters to the data (a write of zeros clears them).
 Both views answer with the record as it was before the command.
@@ -750,16 +778,6 @@ of any value clears a counter.
      - RW
      - 360,000
      - core cycles per tick, bits 19:0
-   * - 0x008
-     - ``LATENT_PERIOD``
-     - RW
-     - 2,000
-     - ticks between latent tests, bits 15:0, 0 disables
-   * - 0x00C
-     - ``LATENT_RESET_PERIOD``
-     - RW
-     - 30,000
-     - ticks between latent resets, bits 15:0, 0 disables
    * - 0x010
      - ``TICK``
      - RO

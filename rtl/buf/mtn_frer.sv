@@ -373,8 +373,6 @@ module mtn_frer
   // RECOVERY
   logic                    tick;
   logic [      TICK_W-1:0] now_tick;
-  logic                    latent_test;
-  logic                    latent_reset;
   logic                    ind_frame;
   logic                    ind_pass;
   logic                    ind_ok_q;
@@ -406,8 +404,6 @@ module mtn_frer
       .frame_next_i     (f3_q.valid && f3_q.recover && f3_q.use_ind),
       .tick_i           (tick),
       .now_tick_i       (now_tick),
-      .latent_test_i    (latent_test),
-      .latent_reset_i   (latent_reset),
       .latent_error_o   (ind_latent),
       .latent_index_o   (ind_latent_index),
       .tbl_valid_i      (ind_tbl_valid),
@@ -434,8 +430,6 @@ module mtn_frer
       .frame_next_i     (f4_q.valid && f4_q.recover && f4_q.use_seq),
       .tick_i           (tick),
       .now_tick_i       (now_tick),
-      .latent_test_i    (latent_test),
-      .latent_reset_i   (latent_reset),
       .latent_error_o   (seq_latent),
       .latent_index_o   (seq_latent_index),
       .tbl_valid_i      (seq_tbl_valid),
@@ -512,8 +506,6 @@ module mtn_frer
       .init_done_i       (init_done),
       .tick_o            (tick),
       .now_tick_o        (now_tick),
-      .latent_test_o     (latent_test),
-      .latent_reset_o    (latent_reset),
       .ind_latent_i      (ind_latent),
       .ind_latent_index_i(ind_latent_index),
       .seq_latent_i      (seq_latent),

@@ -25,8 +25,6 @@ module mtn_frer_recovery
     // time
     input logic              tick_i,
     input logic [TICK_W-1:0] now_tick_i,
-    input logic              latent_test_i,   // with tick_i
-    input logic              latent_reset_i,  // with tick_i
 
     output logic               latent_error_o,
     output logic [INDEX_W-1:0] latent_index_o,
@@ -63,11 +61,15 @@ module mtn_frer_recovery
     words[3] = r.history;
     words[4] = 32'(r.pass_tick);
     words[5] = {r.latent_discarded, r.latent_passed};
+    words[6] = {r.latent_reset_period, r.latent_test_period};
+    words[7] = {16'(r.latent_reset_tick), 16'(r.latent_test_tick)};
     return words;
   endfunction
 
-  // A configuration write restarts the function in TakeAny.
-  function automatic rcvy_rec_t configure(logic [63:0] data);
+  // A configuration write restarts the function in TakeAny, and its latent
+  // periods count from the tick of the write.
+  function automatic rcvy_rec_t configure(logic [63:0] data, logic [31:0] periods,
+                                          logic [TICK_W-1:0] now);
     logic [1:0][31:0] words;
     rcvy_rec_t r;
     words               = data;
@@ -79,6 +81,10 @@ module mtn_frer_recovery
     r.latent_paths      = words[0][23:20];
     r.reset_ticks       = words[1][11:0];
     r.latent_difference = words[1][31:16];
+    r.latent_test_period  = periods[15:0];
+    r.latent_reset_period = periods[31:16];
+    r.latent_test_tick    = now;
+    r.latent_reset_tick   = now;
     return r;
   endfunction
 
@@ -100,14 +106,11 @@ module mtn_frer_recovery
 
   // TICKS AND SWEEP
   // After every tick one sweep visits each record in a free slot, to fire
-  // reset timeouts and run the latent error test and reset. Ticks that come
-  // while a sweep runs are merged into the next one.
+  // reset timeouts and run the latent error tests and resets that their
+  // periods make due. Ticks that come while a sweep runs are merged into the
+  // next one.
   logic               sweep_pending_q;
-  logic               sweep_test_pending_q;
-  logic               sweep_reset_pending_q;
   logic               sweep_active_q;
-  logic               sweep_test_q;
-  logic               sweep_reset_q;
   logic [INDEX_W-1:0] sweep_index_q;
 
   // TABLE COMMAND
@@ -163,11 +166,7 @@ module mtn_frer_recovery
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sweep_pending_q       <= 1'b0;
-      sweep_test_pending_q  <= 1'b0;
-      sweep_reset_pending_q <= 1'b0;
       sweep_active_q        <= 1'b0;
-      sweep_test_q          <= 1'b0;
-      sweep_reset_q         <= 1'b0;
       sweep_index_q         <= '0;
       tbl_pending_q         <= 1'b0;
       tbl_write_q           <= 1'b0;
@@ -177,18 +176,12 @@ module mtn_frer_recovery
     end else begin
       // ticks
       if (tick_i) begin
-        sweep_pending_q       <= 1'b1;
-        sweep_test_pending_q  <= sweep_test_pending_q || latent_test_i;
-        sweep_reset_pending_q <= sweep_reset_pending_q || latent_reset_i;
+        sweep_pending_q <= 1'b1;
       end
       if (!sweep_active_q && sweep_pending_q && !tick_i) begin
-        sweep_active_q        <= 1'b1;
-        sweep_test_q          <= sweep_test_pending_q;
-        sweep_reset_q         <= sweep_reset_pending_q;
-        sweep_index_q         <= '0;
-        sweep_pending_q       <= 1'b0;
-        sweep_test_pending_q  <= 1'b0;
-        sweep_reset_pending_q <= 1'b0;
+        sweep_active_q  <= 1'b1;
+        sweep_index_q   <= '0;
+        sweep_pending_q <= 1'b0;
       end else if (take_sweep) begin
         sweep_index_q <= sweep_index_q + 1'b1;
         if (sweep_index_q == INDEX_W'(DEPTH - 1)) begin
@@ -225,8 +218,6 @@ module mtn_frer_recovery
   logic [   INDEX_W-1:0] r_index_q;
   logic                  r_seq_valid_q;
   logic [          15:0] r_seq_q;
-  logic                  r_test_q;
-  logic                  r_reset_q;
   logic                  r_write_q;
   logic                  r_counters_q;
   rcvy_rec_t             read_q;
@@ -235,8 +226,6 @@ module mtn_frer_recovery
   logic [   INDEX_W-1:0] s1_index_q;
   logic                  s1_seq_valid_q;
   logic [          15:0] s1_seq_q;
-  logic                  s1_test_q;
-  logic                  s1_reset_q;
   logic                  s1_write_q;
   logic                  s1_counters_q;
 
@@ -260,6 +249,12 @@ module mtn_frer_recovery
   logic [    TICK_W-1:0] elapsed_w2_q;
   logic [    TICK_W-1:0] elapsed_w3_q;
   logic [    TICK_W-1:0] elapsed_read_q;
+  logic [    TICK_W-1:0] test_elapsed_w2_q;
+  logic [    TICK_W-1:0] test_elapsed_w3_q;
+  logic [    TICK_W-1:0] test_elapsed_read_q;
+  logic [    TICK_W-1:0] reset_elapsed_w2_q;
+  logic [    TICK_W-1:0] reset_elapsed_w3_q;
+  logic [    TICK_W-1:0] reset_elapsed_read_q;
   logic [    TICK_W-1:0] now_q;
 
   mtn_ram_1r1w #(
@@ -281,8 +276,6 @@ module mtn_frer_recovery
       r_index_q      <= '0;
       r_seq_valid_q  <= 1'b0;
       r_seq_q        <= '0;
-      r_test_q       <= 1'b0;
-      r_reset_q      <= 1'b0;
       r_write_q      <= 1'b0;
       r_counters_q   <= 1'b0;
       read_q         <= '0;
@@ -290,8 +283,6 @@ module mtn_frer_recovery
       s1_index_q     <= '0;
       s1_seq_valid_q <= 1'b0;
       s1_seq_q       <= '0;
-      s1_test_q      <= 1'b0;
-      s1_reset_q     <= 1'b0;
       s1_write_q     <= 1'b0;
       s1_counters_q  <= 1'b0;
       w_held_q       <= 1'b0;
@@ -304,14 +295,18 @@ module mtn_frer_recovery
       elapsed_w2_q   <= '0;
       elapsed_w3_q   <= '0;
       elapsed_read_q <= '0;
+      test_elapsed_w2_q    <= '0;
+      test_elapsed_w3_q    <= '0;
+      test_elapsed_read_q  <= '0;
+      reset_elapsed_w2_q   <= '0;
+      reset_elapsed_w3_q   <= '0;
+      reset_elapsed_read_q <= '0;
       now_q          <= '0;
     end else begin
       r_op_q         <= entry_op;
       r_index_q      <= entry_index;
       r_seq_valid_q  <= frame_seq_valid_i;
       r_seq_q        <= frame_seq_i;
-      r_test_q       <= sweep_test_q;
-      r_reset_q      <= sweep_reset_q;
       r_write_q      <= tbl_write_q;
       r_counters_q   <= tbl_counters_q;
       read_q         <= state_rdata;
@@ -325,13 +320,17 @@ module mtn_frer_recovery
       elapsed_w2_q   <= now_tick_i - w_rec_q.pass_tick;
       elapsed_w3_q   <= now_tick_i - w2_rec_q.pass_tick;
       elapsed_read_q <= now_tick_i - state_rdata.pass_tick;
+      test_elapsed_w2_q    <= now_tick_i - w_rec_q.latent_test_tick;
+      test_elapsed_w3_q    <= now_tick_i - w2_rec_q.latent_test_tick;
+      test_elapsed_read_q  <= now_tick_i - state_rdata.latent_test_tick;
+      reset_elapsed_w2_q   <= now_tick_i - w_rec_q.latent_reset_tick;
+      reset_elapsed_w3_q   <= now_tick_i - w2_rec_q.latent_reset_tick;
+      reset_elapsed_read_q <= now_tick_i - state_rdata.latent_reset_tick;
       now_q          <= now_tick_i;
       s1_op_q        <= r_op_q;
       s1_index_q     <= r_index_q;
       s1_seq_valid_q <= r_seq_valid_q;
       s1_seq_q       <= r_seq_q;
-      s1_test_q      <= r_test_q;
-      s1_reset_q     <= r_reset_q;
       s1_write_q     <= r_write_q;
       s1_counters_q  <= r_counters_q;
     end
@@ -347,20 +346,30 @@ module mtn_frer_recovery
   logic [31:0]         history_before;
   logic [ 4:0]         shift;
   logic                latent_test;
+  logic                test_due;
+  logic                reset_due;
 
   logic [      15:0] current_delta;
   logic [TICK_W-1:0] current_elapsed;
+  logic [TICK_W-1:0] current_test_elapsed;
+  logic [TICK_W-1:0] current_reset_elapsed;
 
   always_comb begin
     if (fwd_w2_q) begin
-      current_delta   = delta_w2_q;
-      current_elapsed = elapsed_w2_q;
+      current_delta         = delta_w2_q;
+      current_elapsed       = elapsed_w2_q;
+      current_test_elapsed  = test_elapsed_w2_q;
+      current_reset_elapsed = reset_elapsed_w2_q;
     end else if (fwd_w3_q) begin
-      current_delta   = delta_w3_q;
-      current_elapsed = elapsed_w3_q;
+      current_delta         = delta_w3_q;
+      current_elapsed       = elapsed_w3_q;
+      current_test_elapsed  = test_elapsed_w3_q;
+      current_reset_elapsed = reset_elapsed_w3_q;
     end else begin
-      current_delta   = delta_read_q;
-      current_elapsed = elapsed_read_q;
+      current_delta         = delta_read_q;
+      current_elapsed       = elapsed_read_q;
+      current_test_elapsed  = test_elapsed_read_q;
+      current_reset_elapsed = reset_elapsed_read_q;
     end
   end
 
@@ -460,19 +469,29 @@ module mtn_frer_recovery
       end
     end
 
-    // latent error test, finished one stage later, and reset
-    latent_test = (s1_op_q == OP_SWEEP) && current.latent_enable && s1_test_q;
+    // latent error test, finished one stage later, and reset, each when its
+    // own period has passed since the last one
+    test_due  = (current.latent_test_period != '0) &&
+        (current_test_elapsed >= TICK_W'(current.latent_test_period));
+    reset_due = (current.latent_reset_period != '0) &&
+        (current_reset_elapsed >= TICK_W'(current.latent_reset_period));
+    latent_test = (s1_op_q == OP_SWEEP) && current.latent_enable && test_due;
     if ((s1_op_q == OP_SWEEP) && current.latent_enable) begin
-      if (s1_reset_q) begin
-        next.latent_passed    = '0;
-        next.latent_discarded = '0;
+      if (test_due) begin
+        next.latent_test_tick = now_q;
+        changed = 1'b1;
+      end
+      if (reset_due) begin
+        next.latent_passed     = '0;
+        next.latent_discarded  = '0;
+        next.latent_reset_tick = now_q;
         changed = 1'b1;
         inc[RCVY_LATENT_RESETS] = 6'd1;
       end
     end
 
     if ((s1_op_q == OP_TABLE) && s1_write_q && !s1_counters_q) begin
-      next    = configure(tbl_data_q[63:0]);
+      next    = configure(tbl_data_q[63:0], tbl_data_q[223:192], now_q);
       changed = 1'b1;
     end
   end

@@ -1,4 +1,4 @@
-// Registers of replication: tick and latent periods, drop and latent error counters.
+// Registers of replication: tick, drop and latent error counters.
 
 `include "mtn_assert.svh"
 
@@ -20,8 +20,6 @@ module mtn_frer_regs
     // ticks
     output logic              tick_o,
     output logic [TICK_W-1:0] now_tick_o,
-    output logic              latent_test_o,   // with tick_o
-    output logic              latent_reset_o,  // with tick_o
 
     // events
     input logic                 ind_latent_i,
@@ -34,43 +32,26 @@ module mtn_frer_regs
 );
 
   localparam int unsigned DEFAULT_TICK_CYCLES = 360_000;  // 1 ms at 360 MHz
-  localparam int unsigned DEFAULT_LATENT_PERIOD = 2_000;
-  localparam int unsigned DEFAULT_LATENT_RESET_PERIOD = 30_000;
 
   logic tick;
-  logic latent_test;
-  logic latent_reset;
 
   // TICKS
   logic [19:0]       tick_cycles_q;
-  logic [15:0]       latent_period_q;
-  logic [15:0]       latent_reset_period_q;
   logic [19:0]       tick_count_q;
   logic [TICK_W-1:0] now_tick_q;
-  logic [15:0]       test_count_q;
-  logic [15:0]       reset_count_q;
 
-  assign tick_o         = tick;
-  assign now_tick_o     = now_tick_q;
-  assign latent_test_o  = latent_test;
-  assign latent_reset_o = latent_reset;
+  assign tick_o     = tick;
+  assign now_tick_o = now_tick_q;
 
   assign tick = init_done_i && (tick_count_q + 20'd1 >= tick_cycles_q);
-  assign latent_test = (latent_period_q != '0) && (test_count_q + 16'd1 >= latent_period_q);
-  assign latent_reset = (latent_reset_period_q != '0) &&
-      (reset_count_q + 16'd1 >= latent_reset_period_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tick_count_q  <= '0;
-      now_tick_q    <= '0;
-      test_count_q  <= '0;
-      reset_count_q <= '0;
+      tick_count_q <= '0;
+      now_tick_q   <= '0;
     end else if (tick) begin
-      tick_count_q  <= '0;
-      now_tick_q    <= now_tick_q + 1'b1;
-      test_count_q  <= latent_test ? '0 : test_count_q + 16'd1;
-      reset_count_q <= latent_reset ? '0 : reset_count_q + 16'd1;
+      tick_count_q <= '0;
+      now_tick_q   <= now_tick_q + 1'b1;
     end else if (init_done_i) begin
       tick_count_q <= tick_count_q + 20'd1;
     end
@@ -79,8 +60,6 @@ module mtn_frer_regs
   // REGISTERS
   localparam logic [11:0] ADDR_STATUS = 12'h000;
   localparam logic [11:0] ADDR_TICK_CYCLES = 12'h004;
-  localparam logic [11:0] ADDR_LATENT_PERIOD = 12'h008;
-  localparam logic [11:0] ADDR_LATENT_RESET_PERIOD = 12'h00C;
   localparam logic [11:0] ADDR_TICK = 12'h010;
   localparam logic [11:0] ADDR_LATENT_ERRORS = 12'h014;
   localparam logic [11:0] ADDR_LATENT_LAST = 12'h018;
@@ -119,10 +98,6 @@ module mtn_frer_regs
       read_only = 1'b1;
     end else if (addr == ADDR_TICK_CYCLES) begin
       rdata = 32'(tick_cycles_q);
-    end else if (addr == ADDR_LATENT_PERIOD) begin
-      rdata = 32'(latent_period_q);
-    end else if (addr == ADDR_LATENT_RESET_PERIOD) begin
-      rdata = 32'(latent_reset_period_q);
     end else if (addr == ADDR_TICK) begin
       rdata     = 32'(now_tick_q);
       read_only = 1'b1;
@@ -164,8 +139,6 @@ module mtn_frer_regs
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tick_cycles_q         <= 20'(DEFAULT_TICK_CYCLES);
-      latent_period_q       <= 16'(DEFAULT_LATENT_PERIOD);
-      latent_reset_period_q <= 16'(DEFAULT_LATENT_RESET_PERIOD);
       loop_drops_q          <= '0;
       discard_drops_q       <= '0;
       latent_errors_q       <= '0;
@@ -173,12 +146,6 @@ module mtn_frer_regs
     end else begin
       if (write_ok && (addr == ADDR_TICK_CYCLES)) begin
         tick_cycles_q <= reg_req_i.wdata[19:0];
-      end
-      if (write_ok && (addr == ADDR_LATENT_PERIOD)) begin
-        latent_period_q <= reg_req_i.wdata[15:0];
-      end
-      if (write_ok && (addr == ADDR_LATENT_RESET_PERIOD)) begin
-        latent_reset_period_q <= reg_req_i.wdata[15:0];
       end
 
       if (write_ok && (addr == ADDR_LATENT_ERRORS)) begin

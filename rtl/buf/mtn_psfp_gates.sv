@@ -123,6 +123,11 @@ module mtn_psfp_gates
     logic [0:0] tbl_gates_read;
     logic [0:0][GATE_REMAIN_W-1:0] remain;
     logic hold;
+    logic [GATE_REMAIN_W-1:0] hold_remain;
+    logic hold_limited;
+    logic windows_known;
+    logic [0:0][mtn_pkg::GATE_RUN_W-1:0] window;
+    logic [0:0][mtn_pkg::GATE_RUN_W-1:0] free_window;
     psfp_time_t oper_base;
     logic [31:0] oper_cycle;
     logic [31:0] oper_extension;
@@ -186,7 +191,12 @@ module mtn_psfp_gates
         .open_o           (open_bits),
         .remain_o         (remain),
         .hold_o           (hold),
-        .extra_o          (extra[g])
+        .extra_o          (extra[g]),
+        .hold_remain_o    (hold_remain),
+        .hold_limited_o   (hold_limited),
+        .windows_known_o  (windows_known),
+        .window_o         (window),
+        .free_window_o    (free_window)
     );
 
     assign sched_open[g] = open_bits[0];
@@ -196,7 +206,7 @@ module mtn_psfp_gates
     // writes to an oper list are refused before they reach the engine.
     logic unused_outputs;
     assign unused_outputs = ^{remain, hold, oper_base, oper_cycle, oper_extension, oper_length,
-        refused};
+        refused, hold_remain, hold_limited, windows_known, window, free_window};
   end
 
   assign init_done_o = &engine_init_done;

@@ -163,6 +163,10 @@ package mtn_store_pkg;
     logic [TICK_W-1:0]   pass_tick;
     logic [15:0]         latent_passed;
     logic [15:0]         latent_discarded;
+    logic [15:0]         latent_test_period;   // ticks, 0: no test
+    logic [15:0]         latent_reset_period;  // ticks, 0: no reset
+    logic [TICK_W-1:0]   latent_test_tick;
+    logic [TICK_W-1:0]   latent_reset_tick;
   } rcvy_rec_t;
 
   typedef logic [RCVY_COUNTERS-1:0][31:0] rcvy_counters_t;

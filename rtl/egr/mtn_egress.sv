@@ -45,6 +45,7 @@ module mtn_egress #(
     input  logic                  [  N_LINE_PORTS-1:0]           tx_flush_i,
     input  logic                  [  N_LINE_PORTS-1:0]           tx_written_valid_i,
     input  logic                  [  N_LINE_PORTS-1:0][1:0][3:0] tx_written_i,
+    input  logic                  [  N_LINE_PORTS-1:0][1:0][7:0] tx_sent_i,
     input  logic                  [  N_LINE_PORTS-1:0]           txrec_valid_i,
     input  mtn_pkg::tx_record_t   [  N_LINE_PORTS-1:0]           txrec_i,
     output logic                  [  N_LINE_PORTS-1:0]           txrec_ready_o,
@@ -66,6 +67,7 @@ module mtn_egress #(
     // events
     output logic                                                 sev_valid_o,
     output mtn_pkg::stat_event_t                                 sev_o,
+    input  logic                                                 sev_ready_i,
     output logic                                                 tsev_valid_o,
     output mtn_pkg::ts_event_t                                   tsev_o,
     input  mtn_pkg::tbl_req_t                                    tbl_req_i,
@@ -107,13 +109,13 @@ module mtn_egress #(
   logic [N_LINE_PORTS-1:0][15:0] path_express;
   logic [N_LINE_PORTS-1:0][15:0] path_preempt;
   logic [N_LINE_PORTS-1:0][1:0] add_frag_size;
-  logic [N_LINE_PORTS-1:0][3:0] too_long_windows;
   mtn_pkg::len_t [NUM_LINE_QUEUES-1:0] max_sdu;
 
   // GATES
   // Gate list commands go to the gate engines, every other table number of
   // the egress side is refused.
   mtn_pkg::gate_status_t [N_LINE_PORTS-1:0] gate_status;
+  mtn_pkg::gate_runs_t [N_LINE_PORTS-1:0] gate_runs;
   mtn_pkg::tbl_req_t gates_tbl_req;
   mtn_pkg::tbl_rsp_t gates_tbl_rsp;
   logic gates_init_done;
@@ -126,6 +128,15 @@ module mtn_egress #(
 
   if (EXTERNAL_GATES) begin : g_external_gates
     assign gate_status = gate_status_i;
+    mtn_gate_watch #(
+        .N_LINE_PORTS(N_LINE_PORTS)
+    ) u_watch (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .now_i        (now_i),
+        .gate_status_i(gate_status_i),
+        .gate_runs_o  (gate_runs)
+    );
     assign gate_reg_rsp_o = '{ready: gate_reg_req_i.valid, error: 1'b1, rdata: '0};
     assign irq_gate_change_o = 1'b0;
     assign gates_tbl_rsp = '0;
@@ -143,6 +154,7 @@ module mtn_egress #(
         .tbl_rsp_o    (gates_tbl_rsp),
         .init_done_o  (gates_init_done),
         .gate_status_o(gate_status),
+        .gate_runs_o  (gate_runs),
         .irq_change_o (irq_gate_change_o)
     );
   end
@@ -258,6 +270,7 @@ module mtn_egress #(
       .ret_classes_i     (ret_classes),
       .lane_full_i       (line_pending_full[NUM_LINE_LANES-1:0]),
       .gate_status_i     (gate_status),
+      .gate_runs_i       (gate_runs),
       .preempt_active_i  (preempt_active_i),
       .port_blocked_i    (port_blocked),
       .projection_i      (lane_projection),
@@ -270,7 +283,6 @@ module mtn_egress #(
       .path_express_i    (path_express),
       .path_preempt_i    (path_preempt),
       .add_frag_size_i   (add_frag_size),
-      .too_long_windows_i(too_long_windows),
       .max_sdu_i         (max_sdu),
       .lane_idle_i       (lane_idle),
       .refund_valid_i    (refund_valid),
@@ -408,7 +420,8 @@ module mtn_egress #(
       .drop_lane_o     (drop_lane),
       .drop_class_o    (drop_class),
       .drop_copy_o     (drop_copy),
-      .drop_return_o   (drop_return)
+      .drop_return_o   (drop_return),
+      .event_ready_i   (sev_ready_i)
   );
 
   assign txl_valid_o = push_valid[2*N_LINE_PORTS-1:0];
@@ -446,6 +459,7 @@ module mtn_egress #(
       .tx_flush_i        (tx_flush_i),
       .tx_written_valid_i(tx_written_valid_i),
       .tx_written_i      (tx_written_i),
+      .tx_sent_i         (tx_sent_i),
       .flush_busy_o      (flush_busy),
       .ret_valid_o       (ret_valid),
       .ret_copy_o        (ret_copy),
@@ -481,6 +495,7 @@ module mtn_egress #(
       .rel_o             (tracker_rel),
       .sev_valid_o       (sev_valid_o),
       .sev_o             (sev_o),
+      .sev_ready_i       (sev_ready_i),
       .tsev_valid_o      (tsev_valid_o),
       .tsev_o            (tsev_o),
       .lane_projection_o (lane_projection),
@@ -559,7 +574,6 @@ module mtn_egress #(
       .path_express_o    (path_express),
       .path_preempt_o    (path_preempt),
       .add_frag_size_o   (add_frag_size),
-      .too_long_windows_o(too_long_windows),
       .max_sdu_o         (max_sdu),
       .credit_i          (credit),
       .queue_length_i    (queue_length),

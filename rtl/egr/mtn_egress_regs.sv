@@ -30,7 +30,6 @@ module mtn_egress_regs #(
     output logic              [   N_LINE_PORTS-1:0][           15:0] path_express_o,
     output logic              [   N_LINE_PORTS-1:0][           15:0] path_preempt_o,
     output logic              [   N_LINE_PORTS-1:0][            1:0] add_frag_size_o,
-    output logic              [   N_LINE_PORTS-1:0][            3:0] too_long_windows_o,
     output mtn_pkg::len_t     [NUM_LINE_QUEUES-1:0]                  max_sdu_o,
     // status
     input  logic              [     NUM_QUEUES-1:0][   CREDIT_W-1:0] credit_i,
@@ -122,7 +121,7 @@ module mtn_egress_regs #(
           end
           if (addr == ADMIT_BASE + 12'(4 * p)) begin
             hit   = 1'b1;
-            rdata = {24'd0, too_long_windows_o[p], 2'd0, add_frag_size_o[p]};
+            rdata = {30'd0, add_frag_size_o[p]};
           end
           if (addr == LATE_BASE + 12'(4 * p)) begin
             hit   = 1'b1;
@@ -195,8 +194,7 @@ module mtn_egress_regs #(
       lo_credit_o   <= '0;
       for (int p = 0; p < N_LINE_PORTS; p++) begin
         {path_preempt_o[p], path_express_o[p]} <= path_reset(p);
-        add_frag_size_o[p]    <= 2'd3;
-        too_long_windows_o[p] <= 4'd2;
+        add_frag_size_o[p] <= 2'd3;
       end
       max_sdu_o <= '0;
     end else if (write && hit) begin
@@ -206,8 +204,7 @@ module mtn_egress_regs #(
           path_preempt_o[p] <= reg_req_i.wdata[31:16];
         end
         if (addr == ADMIT_BASE + 12'(4 * p)) begin
-          add_frag_size_o[p]    <= reg_req_i.wdata[1:0];
-          too_long_windows_o[p] <= reg_req_i.wdata[7:4];
+          add_frag_size_o[p] <= reg_req_i.wdata[1:0];
         end
       end
       for (int q = 0; q < NUM_LINE_QUEUES; q++) begin

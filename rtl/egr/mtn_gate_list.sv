@@ -13,7 +13,8 @@ module mtn_gate_list #(
     parameter  int unsigned ACCEPT_CYCLES   = 300,
     localparam int unsigned INDEX_W         = $clog2(DEPTH),
     localparam int unsigned LENGTH_W        = $clog2(DEPTH + 1),
-    localparam int unsigned REMAIN_W        = mtn_pkg::GATE_REMAIN_W
+    localparam int unsigned REMAIN_W        = mtn_pkg::GATE_REMAIN_W,
+    localparam int unsigned RUN_W           = mtn_pkg::GATE_RUN_W
 ) (
     input  logic                                                  clk_i,
     // The assertion macros sample the reset in their disable condition.
@@ -62,7 +63,13 @@ module mtn_gate_list #(
     output logic                     [ N_GATES-1:0]               open_o,
     output logic                     [ N_GATES-1:0][REMAIN_W-1:0] remain_o,
     output logic                                                  hold_o,
-    output logic                     [ EXTRA_W-1:0]               extra_o
+    output logic                     [ EXTRA_W-1:0]               extra_o,
+    // run tables
+    output logic                     [REMAIN_W-1:0]               hold_remain_o,
+    output logic                                                  hold_limited_o,
+    output logic                                                  windows_known_o,
+    output logic                     [ N_GATES-1:0][   RUN_W-1:0] window_o,
+    output logic                     [ N_GATES-1:0][   RUN_W-1:0] free_window_o
 );
 
   import mtn_gate_pkg::*;
@@ -164,13 +171,17 @@ module mtn_gate_list #(
 
   assign pend_slot = !oper_slot;
 
+  gate_time_t         head_start;
+  logic               restart;
+  logic [N_GATES-1:0] open_next;
+  logic               hold_next;
+
   mtn_gate_timeline #(
       .N_GATES  (N_GATES),
       .EXTRA_W  (EXTRA_W),
       .DEPTH    (DEPTH),
       .HOLD_OPS (HOLD_OPS),
-      .LOOKAHEAD(LOOKAHEAD),
-      .REMAIN   (REMAIN)
+      .LOOKAHEAD(LOOKAHEAD)
   ) u_timeline (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
@@ -183,13 +194,9 @@ module mtn_gate_list #(
       .slot_cycle_i      (slot_cycle),
       .slot_span_i       (slot_span),
       .slot_length_i     (slot_inside),
-      .slot_open_i       (slot_open),
       .slot_wrap_i       (slot_wrap),
-      .pending_i         (pending_q),
       .change_known_i    (known_q),
       .change_time_i     (change_time_q),
-      .change_gates_i    (first_gates_q),
-      .change_floor_i    (accept_floor_q),
       .accept_time_i     (accept_time_q),
       .accept_i          (accept_q),
       .step_armed_i      (step_armed),
@@ -211,8 +218,11 @@ module mtn_gate_list #(
       .switched_o        (switched),
       .entry_o           (entry_o),
       .open_o            (open_o),
-      .remain_o          (remain_o),
       .hold_o            (hold_o),
+      .head_start_o      (head_start),
+      .restart_o         (restart),
+      .open_next_o       (open_next),
+      .hold_next_o       (hold_next),
       .extra_o           (extra_o)
   );
 
@@ -249,57 +259,79 @@ module mtn_gate_list #(
   );
 
   // CHANGE PREPARATION
-  // The pass copies the admin list into the free bank with each entry's
-  // start offset, while the modulo unit finds the change time.
-  typedef enum logic [3:0] {
-    PREP_IDLE,
-    PREP_FACTOR,
-    PREP_SPAN,
-    PREP_ORDER,
-    PREP_BORROW,
-    PREP_DIVIDE,
-    PREP_TIME,
-    PREP_ADD,
-    PREP_CARRY,
-    PREP_WAIT
-  } prep_e;
-
-  prep_e                     prep_q;
+  logic                      change_ok;
+  logic                      prep_idle;
+  logic                      prep_divide;
+  logic                      prep_abort;
+  gate_time_t                prep_span;
   logic                      pass_active_q;
   logic       [LENGTH_W-1:0] pass_index_q;
-  logic                      pass_data_q;  // admin data of pass_entry_q arrives this cycle
-  logic       [ INDEX_W-1:0] pass_entry_q;
-  logic       [        32:0] pass_offset_q;
-  logic       [        34:0] pass_room_q;  // cycle less offset, signed, held once not positive
   logic       [LENGTH_W-1:0] pass_length_q;
-  logic       [ INDEX_W-1:0] pass_final_q;  // last entry of the list
-  logic                      pass_error_q;
-  logic                      pass_seen_q;
-  logic                      pass_level_q;
-  logic       [         8:0] prep_count_q;
-  logic       [        32:0] prep_offset_q;  // from the change floor to the next cycle boundary
-  time_sum_t                 prep_sum_q;
-  logic                      prep_late_q;  // the base is at or after the change floor
-  gate_time_t                prep_base_q;
-  time_diff_t                prep_diff_q;
-  gate_time_t                prep_span_q;  // from the base to the change floor
+  logic                      pass_data_q;
+  logic       [ INDEX_W-1:0] pass_entry_q;
+  entry_t                    pass_entry;
+  logic                      pass_inside;
+  logic                      pass_end;
   logic                      step_busy;
-  logic                      change_ok;
-  logic                      prep_abort;
+  admin_entry_t              admin_rdata;
 
-  assign change_ok = enable_i && init_done_o && !pending_q && (prep_q == PREP_IDLE) &&
-      !step_busy && !modulo_busy && !time_bcast_i.step_pending && (admin_length_i != '0) &&
-      (32'(admin_length_i) <= DEPTH) && (admin_cycle_i >= MIN_INTERVAL_NS) &&
-      (admin_extension_i < admin_cycle_i);
-  assign prep_abort = (prep_q != PREP_IDLE) &&
-      (!enable_i || (time_bcast_i.step_pending && !step_busy));
+  mtn_gate_prepare #(
+      .N_GATES        (N_GATES),
+      .EXTRA_W        (EXTRA_W),
+      .DEPTH          (DEPTH),
+      .HOLD_OPS       (HOLD_OPS),
+      .MIN_INTERVAL_NS(MIN_INTERVAL_NS),
+      .ACCEPT_CYCLES  (ACCEPT_CYCLES)
+  ) u_prepare (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .time_bcast_i      (time_bcast_i),
+      .now_margin_i      (now_margin_i),
+      .now_accept_i      (now_accept_i),
+      .enable_i          (enable_i),
+      .init_done_i       (init_done_o),
+      .admin_base_i      (admin_base_i),
+      .admin_cycle_i     (admin_cycle_i),
+      .admin_extension_i (admin_extension_i),
+      .admin_length_i    (admin_length_i),
+      .change_i          (change_i),
+      .change_error_o    (change_error_o),
+      .pend_slot_i       (pend_slot),
+      .switched_i        (switched),
+      .step_busy_i       (step_busy),
+      .step_taken_i      (step_taken),
+      .modulo_busy_i     (modulo_busy),
+      .modulo_done_i     (modulo_done),
+      .modulo_remainder_i(modulo_remainder),
+      .change_ok_o       (change_ok),
+      .prep_idle_o       (prep_idle),
+      .prep_divide_o     (prep_divide),
+      .prep_abort_o      (prep_abort),
+      .prep_span_o       (prep_span),
+      .admin_rdata_i     (admin_rdata),
+      .pass_active_o     (pass_active_q),
+      .pass_index_o      (pass_index_q),
+      .pass_length_o     (pass_length_q),
+      .pass_data_o       (pass_data_q),
+      .pass_entry_index_o(pass_entry_q),
+      .pass_entry_o      (pass_entry),
+      .pass_inside_o     (pass_inside),
+      .pass_end_o        (pass_end),
+      .slot_o            (slot_q),
+      .pending_o         (pending_q),
+      .known_o           (known_q),
+      .change_time_o     (change_time_q),
+      .accept_time_o     (accept_time_q),
+      .accept_floor_o    (accept_floor_q),
+      .first_gates_o     (first_gates_q),
+      .accept_o          (accept_q)
+  );
 
   // admin RAM
   logic                                    admin_en;
   logic                                    admin_we;
   logic         [INDEX_W-1:0]              admin_addr;
   admin_entry_t                            admin_wdata;
-  admin_entry_t                            admin_rdata;
 
   // bank RAMs
   logic         [        1:0]              bank_en;
@@ -334,416 +366,184 @@ module mtn_gate_list #(
       .rdata_o(admin_rdata)
   );
 
-  // pass entry processing
-  entry_t        pass_entry;
-  logic          pass_inside;
-  logic          pass_last;
-  logic   [32:0] pass_next_offset;
-  logic   [34:0] pass_room_next;
-  logic          pass_short;
-  logic          pass_hold_op;
-  logic          pass_release_op;
+  // RUN TABLES
+  // The copy of a new list is the first pass. The backward walk then reads
+  // the same bank, giving way only to a step search.
+  logic                runs_read;
+  logic [INDEX_W-1:0]  runs_index;
+  logic                runs_grant;
+  logic                runs_slot_q;
+  logic                runs_start;
+  logic                runs_pass_end;
 
-  always_comb begin
-    logic [33:0] next;
-    next = 34'(add_wide(ADD_W'(pass_offset_q), ADD_W'(admin_rdata.interval), 1'b0));
-    pass_next_offset = next[33] ? '1 : next[32:0];
-    // The room left in the cycle is kept beside the offset, so each check is
-    // one subtraction and a sign.
-    pass_room_next = 35'(sub_wide(ADD_W'($signed(pass_room_q)), ADD_W'(admin_rdata.interval)));
-    pass_inside = !pass_room_q[34] && (pass_room_q != '0);
-    pass_last = (pass_entry_q == pass_final_q) || pass_room_next[34] || (pass_room_next == '0);
-    pass_short = pass_last ? (pass_room_q < 35'(MIN_INTERVAL_NS)) :
-                             (admin_rdata.interval < MIN_INTERVAL_NS);
-    pass_hold_op = HOLD_OPS && (admin_rdata.extra[1:0] == mtn_pkg::GATE_OP_HOLD);
-    pass_release_op = HOLD_OPS && (admin_rdata.extra[1:0] == mtn_pkg::GATE_OP_RELEASE);
-    pass_entry = '0;
-    pass_entry.gates = admin_rdata.gates;
-    pass_entry.extra = admin_rdata.extra;
-    pass_entry.interval = admin_rdata.interval;
-    pass_entry.offset = pass_offset_q[32] ? '1 : pass_offset_q[31:0];
-    pass_entry.explicit_level = pass_hold_op || pass_release_op || pass_seen_q;
-    pass_entry.level = pass_hold_op || (!pass_release_op && pass_level_q);
-  end
+  assign runs_start = prep_idle && change_i && change_ok;
+  assign runs_pass_end = pass_end;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      prep_q         <= PREP_IDLE;
-      pass_active_q  <= 1'b0;
-      pass_index_q   <= '0;
-      pass_data_q    <= 1'b0;
-      pass_entry_q   <= '0;
-      pass_offset_q  <= '0;
-      pass_room_q    <= '0;
-      pass_length_q  <= '0;
-      pass_final_q   <= '0;
-      pass_error_q   <= 1'b0;
-      pass_seen_q    <= 1'b0;
-      pass_level_q   <= 1'b0;
-      accept_floor_q <= '0;
-      prep_count_q   <= '0;
-      prep_offset_q  <= '0;
-      prep_sum_q     <= '0;
-      prep_late_q    <= 1'b0;
-      prep_base_q    <= '0;
-      prep_diff_q    <= '0;
-      prep_span_q    <= '0;
-      slot_q         <= '0;
-      pending_q      <= 1'b0;
-      known_q        <= 1'b0;
-      change_time_q  <= '0;
-      accept_time_q  <= '0;
-      first_gates_q  <= '0;
-      accept_q       <= 1'b0;
-      change_error_o <= 1'b0;
-    end else begin
-      accept_q       <= 1'b0;
-      change_error_o <= 1'b0;
-      prep_count_q   <= prep_count_q + 1'b1;
+    if (!rst_ni) runs_slot_q <= 1'b0;
+    else if (runs_start) runs_slot_q <= pend_slot;
+  end
 
-      // pass
-      pass_data_q    <= pass_active_q && (pass_index_q < pass_length_q);
-      pass_entry_q   <= INDEX_W'(pass_index_q);
-      if (pass_active_q) begin
-        if (pass_index_q < pass_length_q) begin
-          pass_index_q <= pass_index_q + 1'b1;
-        end else if (!pass_data_q) begin
-          pass_active_q <= 1'b0;
-        end
-      end
-      if (pass_data_q) begin
-        pass_offset_q <= pass_next_offset;
-        if (pass_inside) pass_room_q <= pass_room_next;
-        if (pass_entry_q == '0) first_gates_q <= admin_rdata.gates;
-        if (pass_inside) begin
-          slot_q[pend_slot].in_cycle <= LENGTH_W'(pass_entry_q) + 1'b1;
-          slot_q[pend_slot].always_open <= slot_q[pend_slot].always_open & admin_rdata.gates;
-          if (pass_short) pass_error_q <= 1'b1;
-          if (pass_entry.explicit_level) begin
-            slot_q[pend_slot].wrap <= pass_entry.level;
-            pass_seen_q <= 1'b1;
-            pass_level_q <= pass_entry.level;
-          end
-        end
-      end
+  if (REMAIN) begin : g_runs
+    logic                                   row_slot;
+    logic [INDEX_W-1:0]                     row_index;
+    logic [31:0]                            row_end;
+    logic [N_GATES-1:0][RUN_W-1:0]          row_after;
+    logic [RUN_W-1:0]                       row_hold_after;
+    logic [1:0]                             runs_valid;
+    logic [1:0]                             hold_none;
+    logic [1:0][N_GATES-1:0][RUN_W-1:0]     first_run;
+    // The walk needs the offset, the gates and the hold level of an entry.
+    /* verilator lint_off UNUSEDSIGNAL */
+    entry_t                                 runs_entry;
+    /* verilator lint_on UNUSEDSIGNAL */
 
-      unique case (prep_q)
-        PREP_IDLE: begin
-          if (change_i && change_ok) begin
-            prep_q <= PREP_FACTOR;
-            pending_q <= 1'b1;
-            known_q <= 1'b0;
-            accept_time_q <= now_accept_i;
-            accept_floor_q <= now_margin_i;
-            slot_q[pend_slot] <= '0;
-            slot_q[pend_slot].base <= admin_base_i;
-            prep_base_q <= admin_base_i;
-            slot_q[pend_slot].cycle <= admin_cycle_i;
-            slot_q[pend_slot].extension <= admin_extension_i;
-            slot_q[pend_slot].span <= 33'(admin_cycle_i) + 33'(admin_extension_i);
-            slot_q[pend_slot].length <= admin_length_i;
-            slot_q[pend_slot].always_open <= '1;
-            pass_active_q <= 1'b1;
-            pass_index_q <= '0;
-            pass_offset_q <= '0;
-            pass_room_q <= 35'(admin_cycle_i);
-            pass_length_q <= admin_length_i;
-            pass_final_q <= INDEX_W'(admin_length_i - 1'b1);
-            pass_error_q <= 1'b0;
-            pass_seen_q <= 1'b0;
-            pass_level_q <= 1'b0;
-            prep_count_q <= 9'd1;
-          end else if (change_i) begin
-            change_error_o <= 1'b1;
-          end
-        end
-        PREP_FACTOR: begin
-          if (modulo_done) begin
-            slot_q[pend_slot].factor <= modulo_remainder;
-            prep_q <= PREP_SPAN;
-          end
-        end
-        PREP_SPAN: prep_q <= PREP_ORDER;
-        PREP_ORDER: begin
-          prep_late_q <= time_ge(prep_base_q, accept_floor_q);
-          prep_diff_q <= time_diff(accept_floor_q, prep_base_q);
-          prep_q      <= PREP_BORROW;
-        end
-        PREP_BORROW: begin
-          prep_span_q <= time_borrow(prep_diff_q);
-          if (prep_late_q) begin
-            change_time_q <= prep_base_q;
-            prep_q        <= PREP_WAIT;
-          end else begin
-            prep_q <= PREP_DIVIDE;
-          end
-        end
-        PREP_DIVIDE: prep_q <= PREP_TIME;
-        PREP_TIME: begin
-          if (modulo_done) begin
-            prep_offset_q <= (modulo_remainder == '0) ? 33'd0 :
-                33'(sub_wide(ADD_W'(slot_q[pend_slot].cycle), ADD_W'(modulo_remainder)));
-            prep_q <= PREP_ADD;
-          end
-        end
-        PREP_ADD: begin
-          prep_sum_q <= time_sum(accept_floor_q, prep_offset_q);
-          prep_q <= PREP_CARRY;
-        end
-        PREP_CARRY: begin
-          change_time_q <= time_carry(prep_sum_q);
-          prep_q <= PREP_WAIT;
-        end
-        // The change is taken at a fixed count of cycles after the request,
-        // whatever the list length and base time.
-        PREP_WAIT: begin
-          if (32'(prep_count_q) == ACCEPT_CYCLES - 2) begin
-            prep_q <= PREP_IDLE;
-            if (pass_error_q) begin
-              pending_q      <= 1'b0;
-              change_error_o <= 1'b1;
-            end else begin
-              slot_q[pend_slot].origin <= change_time_q;
-              known_q <= 1'b1;
-              accept_q <= 1'b1;
-            end
-          end
-        end
-        default: prep_q <= PREP_IDLE;
-      endcase
+    assign runs_entry = bank_rdata[runs_slot_q];
 
-      if (prep_abort) begin
-        prep_q         <= PREP_IDLE;
-        pass_active_q  <= 1'b0;
-        pass_data_q    <= 1'b0;
-        pending_q      <= 1'b0;
-        known_q        <= 1'b0;
-        change_error_o <= enable_i;
-      end
-      if (!enable_i) begin
-        pending_q <= 1'b0;
-        known_q   <= 1'b0;
-      end
-      if (switched) begin
-        pending_q <= 1'b0;
-        known_q   <= 1'b0;
-      end
-      // After a step every cycle of the old list counts as started after
-      // the acceptance, as the step position assumes.
-      if (step_taken) accept_time_q <= '0;
-    end
+    mtn_gate_runs #(
+        .N_GATES(N_GATES),
+        .DEPTH  (DEPTH)
+    ) u_runs (
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .enable_i        (enable_i),
+        .start_i         (runs_start),
+        .slot_i          (pend_slot),
+        .pass_valid_i    (pass_data_q && pass_inside),
+        .pass_offset_i   (pass_entry.offset),
+        .pass_gates_i    (pass_entry.gates),
+        .pass_explicit_i (pass_entry.explicit_level),
+        .pass_level_i    (pass_entry.level),
+        .pass_end_i      (runs_pass_end),
+        .abort_i         (prep_abort || !enable_i),
+        .cycle_i         (slot_q[runs_slot_q].cycle),
+        .inside_i        (slot_q[runs_slot_q].in_cycle),
+        .wrap_i          (slot_q[runs_slot_q].wrap),
+        .hold_advance_i  (hold_advance_i),
+        .read_valid_o    (runs_read),
+        .read_index_o    (runs_index),
+        .read_grant_i    (runs_grant),
+        .read_offset_i   (runs_entry.offset),
+        .read_gates_i    (runs_entry.gates),
+        .read_level_i    (runs_entry.explicit_level ? runs_entry.level : slot_q[runs_slot_q].wrap),
+        .row_slot_i      (row_slot),
+        .row_index_i     (row_index),
+        .row_end_o       (row_end),
+        .row_after_o     (row_after),
+        .row_hold_after_o(row_hold_after),
+        .valid_o         (runs_valid),
+        .hold_none_o     (hold_none),
+        .first_run_o     (first_run),
+        .running_i       (running_o),
+        .oper_slot_i     (oper_slot),
+        .pending_i       (pending_q),
+        .windows_known_o (windows_known_o),
+        .window_o        (window_o),
+        .free_window_o   (free_window_o)
+    );
+
+    mtn_gate_remain #(
+        .N_GATES(N_GATES),
+        .DEPTH  (DEPTH)
+    ) u_remain (
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .time_bcast_i    (time_bcast_i),
+        .clock_i         (clock_i),
+        .enable_i        (enable_i && init_done_o),
+        .running_i       (running_o),
+        .head_slot_i     (oper_slot),
+        .head_index_i    (entry_o),
+        .head_start_i    (head_start),
+        .restart_i       (restart),
+        .open_next_i     (open_next),
+        .hold_next_i     (hold_next),
+        .slot_cycle_i    (slot_cycle),
+        .slot_span_i     (slot_span),
+        .slot_open_i     (slot_open),
+        .row_slot_o      (row_slot),
+        .row_index_o     (row_index),
+        .row_end_i       (row_end),
+        .row_after_i     (row_after),
+        .row_hold_after_i(row_hold_after),
+        .valid_i         (runs_valid),
+        .hold_none_i     (hold_none),
+        .first_run_i     (first_run),
+        .pending_i       (pending_q),
+        .change_known_i  (known_q),
+        .change_time_i   (change_time_q),
+        .change_gates_i  (first_gates_q),
+        .change_floor_i  (accept_floor_q),
+        .accept_time_i   (accept_time_q),
+        .hold_advance_i  (hold_advance_i),
+        .remain_o        (remain_o),
+        .hold_remain_o   (hold_remain_o),
+        .hold_limited_o  (hold_limited_o)
+    );
+  end else begin : g_no_runs
+    assign runs_read       = 1'b0;
+    assign runs_index      = '0;
+    assign remain_o        = '1;
+    assign hold_remain_o   = '1;
+    assign hold_limited_o  = 1'b0;
+    assign windows_known_o = 1'b0;
+    assign window_o        = '0;
+    assign free_window_o   = '0;
+
+    logic unused_terms;
+    assign unused_terms = ^{first_gates_q, slot_open, head_start, restart, open_next, hold_next,
+        accept_floor_q, runs_grant, runs_slot_q, runs_pass_end, pass_inside};
   end
 
   // STEP PREPARATION
-  // While a step is pending the position at the stepped time is found from
-  // the origin and cycle of the list in force then, and the first entry is
-  // fetched, so the timeline can take it at the step edge.
-  typedef enum logic [4:0] {
-    STEP_IDLE,
-    STEP_POINT,
-    STEP_NORMAL,
-    STEP_CHOOSE,
-    STEP_ORDER,
-    STEP_SPAN,
-    STEP_BORROW,
-    STEP_DIVIDE,
-    STEP_WAIT,
-    STEP_BACK,
-    STEP_BACK_SECONDS,
-    STEP_BACK_APPLY,
-    STEP_REACH,
-    STEP_REACH_CARRY,
-    STEP_EXTEND,
-    STEP_EXTEND_SECONDS,
-    STEP_EXTEND_APPLY,
-    STEP_SEARCH,
-    STEP_COMPARE,
-    STEP_FETCH,
-    STEP_LOAD,
-    STEP_ARMED
-  } step_e;
+  logic               step_read;
+  logic [INDEX_W-1:0] step_read_index;
+  logic               step_divide;
+  gate_time_t         step_span;
 
-  step_e                    step_q;
-  logic                     step_seen_q;
-  gate_time_t               step_origin_q;
-  logic                     step_negative_q;
-  logic                     step_new_q;
-  time_diff_t               step_diff_q;
-  gate_time_t               step_span_q;
-  time_sum_t                step_reach_sum_q;
-  gate_time_t               step_reach_q;  // cycle start plus the old extension
-  logic                     step_swallowed_q;  // the cycle at the start does not exist
-  logic       [       35:0] step_back_diff_q;
-  logic       [        3:0] step_back_seconds_q;
-  logic       [  SEC_W-5:0] step_prev_q;  // upper seconds less one, for back_apply
-  logic       [       31:0] step_phase_q;
-  logic       [       32:0] step_key_q;
-  logic       [INDEX_W-1:0] step_high_q;
-  logic       [INDEX_W-1:0] step_mid_q;
-  logic                     step_read;
-  logic       [INDEX_W-1:0] step_read_index;
-
-  assign step_busy = (step_q != STEP_IDLE);
-  assign step_armed = (step_q == STEP_ARMED);
-  assign step_read = (step_q == STEP_SEARCH && step_low_q != step_high_q) || (step_q == STEP_FETCH);
-  assign step_read_index = (step_q == STEP_FETCH) ? step_low_q :
-      INDEX_W'((32'(step_low_q) + 32'(step_high_q) + 1) >> 1);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      step_q              <= STEP_IDLE;
-      step_seen_q         <= 1'b0;
-      step_epoch_q        <= '0;
-      step_origin_q       <= '0;
-      step_negative_q     <= 1'b0;
-      step_new_q          <= 1'b0;
-      step_diff_q         <= '0;
-      step_span_q         <= '0;
-      step_reach_sum_q    <= '0;
-      step_reach_q        <= '0;
-      step_swallowed_q    <= 1'b0;
-      step_back_diff_q    <= '0;
-      step_back_seconds_q <= '0;
-      step_prev_q         <= '0;
-      step_phase_q        <= '0;
-      step_key_q          <= '0;
-      step_low_q          <= '0;
-      step_high_q         <= '0;
-      step_mid_q          <= '0;
-      step_slot_q         <= 1'b0;
-      step_start_q        <= '0;
-      step_gates_q        <= '0;
-      step_extra_q        <= '0;
-      step_level_q        <= 1'b0;
-    end else begin
-      if (!time_bcast_i.step_pending) step_seen_q <= 1'b0;
-      unique case (step_q)
-        STEP_IDLE: begin
-          if (enable_i && init_done_o && time_bcast_i.step_pending && !step_seen_q) begin
-            step_seen_q  <= 1'b1;
-            step_epoch_q <= time_bcast_i.now.epoch;
-            step_q       <= STEP_POINT;
-          end
-        end
-
-        // The shared step point is ready two cycles after the step is seen.
-        STEP_POINT:  step_q <= STEP_NORMAL;
-        STEP_NORMAL: step_q <= STEP_CHOOSE;
-
-        // list in force and distance from its origin
-        STEP_CHOOSE: begin
-          logic use_new;
-          // A change due before the step is in force by then.
-          use_new = known_q &&
-              (time_ge(clock_i.step_point, change_time_q) || time_ge(
-               '{sec: time_bcast_i.step_at_sec, ns: time_bcast_i.step_at_ns}, change_time_q));
-          step_origin_q <= use_new ? change_time_q : slot_q[oper_slot].origin;
-          step_new_q <= use_new;
-          step_prev_q <= (SEC_W - 4)'(add_wide(ADD_W'(clock_i.step_point.sec[SEC_W-1:4]), '1, 1'b0));
-          step_slot_q <= use_new ? pend_slot : oper_slot;
-          step_q <= (use_new || running_o) ? STEP_ORDER : STEP_IDLE;
-        end
-        STEP_ORDER: begin
-          step_negative_q <= !time_ge(clock_i.step_point, step_origin_q);
-          step_q <= STEP_SPAN;
-        end
-        STEP_SPAN: begin
-          step_diff_q <= step_negative_q ? time_diff(step_origin_q, clock_i.step_point) :
-                                           time_diff(clock_i.step_point, step_origin_q);
-          step_q <= STEP_BORROW;
-        end
-        STEP_BORROW: begin
-          step_span_q <= time_borrow(step_diff_q);
-          step_q <= STEP_DIVIDE;
-        end
-        STEP_DIVIDE: begin
-          if (!modulo_busy) step_q <= STEP_WAIT;
-        end
-        STEP_WAIT: begin
-          if (modulo_done) begin
-            step_phase_q <= (!step_negative_q || modulo_remainder == '0) ? modulo_remainder :
-                32'(sub_wide(ADD_W'(slot_q[step_slot_q].cycle), ADD_W'(modulo_remainder)));
-            step_q <= STEP_BACK;
-          end
-        end
-
-        // cycle start at or before the point
-        STEP_BACK: begin
-          step_back_diff_q <= back_diff(clock_i.step_point.ns, {1'b0, step_phase_q});
-          step_key_q       <= {1'b0, step_phase_q};
-          step_q           <= STEP_BACK_SECONDS;
-        end
-        STEP_BACK_SECONDS: begin
-          step_back_seconds_q <= back_seconds(step_back_diff_q);
-          step_q              <= STEP_BACK_APPLY;
-        end
-        STEP_BACK_APPLY: begin
-          step_start_q <= back_apply(clock_i.step_point.sec, step_back_diff_q, step_back_seconds_q,
-                                     step_prev_q);
-          step_q       <= STEP_REACH;
-        end
-        STEP_REACH: begin
-          step_reach_sum_q <= time_sum(step_start_q, 33'(slot_q[step_slot_q].extension));
-          step_prev_q      <= (SEC_W - 4)'(add_wide(ADD_W'(step_start_q.sec[SEC_W-1:4]), '1, 1'b0));
-          step_back_diff_q <= back_diff(step_start_q.ns, 33'(slot_q[step_slot_q].cycle));
-          step_q           <= STEP_REACH_CARRY;
-        end
-        STEP_REACH_CARRY: begin
-          step_reach_q <= time_carry(step_reach_sum_q);
-          step_q       <= STEP_EXTEND;
-        end
-
-        // A cycle swallowed by the extension of the one before it
-        STEP_EXTEND: begin
-          step_swallowed_q <= !step_new_q && known_q && time_ge(step_reach_q, change_time_q);
-          step_back_seconds_q <= back_seconds(step_back_diff_q);
-          step_q <= STEP_EXTEND_SECONDS;
-        end
-        STEP_EXTEND_SECONDS: begin
-          if (step_swallowed_q) begin
-            step_key_q <= 33'(add_wide(ADD_W'(step_key_q), ADD_W'(slot_q[step_slot_q].cycle), 1'b0));
-          end
-          step_q <= STEP_EXTEND_APPLY;
-        end
-        STEP_EXTEND_APPLY: begin
-          if (step_swallowed_q) begin
-            step_start_q <= back_apply(step_start_q.sec, step_back_diff_q, step_back_seconds_q,
-                                       step_prev_q);
-          end
-          step_low_q  <= '0;
-          step_high_q <= INDEX_W'(slot_q[step_slot_q].in_cycle - 1'b1);
-          step_q      <= STEP_SEARCH;
-        end
-
-        // entry at the point
-        STEP_SEARCH: begin
-          step_mid_q <= step_read_index;
-          step_q <= (step_low_q == step_high_q) ? STEP_FETCH : STEP_COMPARE;
-        end
-        STEP_COMPARE: begin
-          if (33'(bank_rdata[step_slot_q].offset) <= step_key_q) begin
-            step_low_q <= step_mid_q;
-          end else begin
-            step_high_q <= step_mid_q - 1'b1;
-          end
-          step_q <= STEP_SEARCH;
-        end
-        STEP_FETCH: step_q <= STEP_LOAD;
-        STEP_LOAD: begin
-          step_gates_q <= bank_rdata[step_slot_q].gates;
-          step_extra_q <= bank_rdata[step_slot_q].extra;
-          step_level_q <= bank_rdata[step_slot_q].explicit_level ?
-              bank_rdata[step_slot_q].level : slot_q[step_slot_q].wrap;
-          step_q <= STEP_ARMED;
-        end
-        STEP_ARMED: begin
-          if (step_taken) step_q <= STEP_IDLE;
-        end
-        default: step_q <= STEP_IDLE;
-      endcase
-      if (!enable_i) step_q <= STEP_IDLE;
-    end
-  end
+  mtn_gate_step #(
+      .N_GATES(N_GATES),
+      .EXTRA_W(EXTRA_W),
+      .DEPTH  (DEPTH)
+  ) u_step (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .time_bcast_i      (time_bcast_i),
+      .clock_i           (clock_i),
+      .enable_i          (enable_i),
+      .init_done_i       (init_done_o),
+      .running_i         (running_o),
+      .oper_slot_i       (oper_slot),
+      .change_known_i    (known_q),
+      .change_time_i     (change_time_q),
+      .slot_origin_i     ({slot_q[1].origin, slot_q[0].origin}),
+      .slot_cycle_i      (slot_cycle),
+      .slot_extension_i  ({slot_q[1].extension, slot_q[0].extension}),
+      .slot_inside_i     (slot_inside),
+      .slot_wrap_i       (slot_wrap),
+      .divide_o          (step_divide),
+      .span_o            (step_span),
+      .modulo_busy_i     (modulo_busy),
+      .modulo_done_i     (modulo_done),
+      .modulo_remainder_i(modulo_remainder),
+      .read_valid_o      (step_read),
+      .read_index_o      (step_read_index),
+      .read_offset_i     (bank_rdata[step_slot_q].offset),
+      .read_gates_i      (bank_rdata[step_slot_q].gates),
+      .read_extra_i      (bank_rdata[step_slot_q].extra),
+      .read_explicit_i   (bank_rdata[step_slot_q].explicit_level),
+      .read_level_i      (bank_rdata[step_slot_q].level),
+      .step_taken_i      (step_taken),
+      .step_busy_o       (step_busy),
+      .step_armed_o      (step_armed),
+      .step_epoch_o      (step_epoch_q),
+      .step_slot_o       (step_slot_q),
+      .step_start_o      (step_start_q),
+      .step_index_o      (step_low_q),
+      .step_gates_o      (step_gates_q),
+      .step_extra_o      (step_extra_q),
+      .step_level_o      (step_level_q)
+  );
 
   // MODULO REQUESTS
   always_comb begin
@@ -751,18 +551,18 @@ module mtn_gate_list #(
     modulo_factor_only = 1'b0;
     modulo_divisor = slot_q[pend_slot].cycle;
     modulo_factor = slot_q[pend_slot].factor;
-    modulo_span = prep_span_q;
-    if (step_q == STEP_DIVIDE) begin
+    modulo_span = prep_span;
+    if (step_divide) begin
       modulo_start = !modulo_busy;
       modulo_divisor = slot_q[step_slot_q].cycle;
       modulo_factor = slot_q[step_slot_q].factor;
-      modulo_span = step_span_q;
+      modulo_span = step_span;
     end else if (!prep_abort && !modulo_busy) begin
-      if ((prep_q == PREP_IDLE) && change_i && change_ok) begin
+      if (prep_idle && change_i && change_ok) begin
         modulo_start = 1'b1;
         modulo_factor_only = 1'b1;
         modulo_divisor = admin_cycle_i;
-      end else if (prep_q == PREP_DIVIDE) begin
+      end else if (prep_divide) begin
         modulo_start = 1'b1;
       end
     end
@@ -785,7 +585,8 @@ module mtn_gate_list #(
   // The admin RAM serves the pass first, and an oper read waits for a
   // cycle in which the step search leaves its bank free.
   assign table_wait = sweeping_q || (!tbl_oper_i && (pass_active_q || pass_data_q)) ||
-      (tbl_oper_i && !tbl_write_i && step_read && (step_slot_q == oper_slot));
+      (tbl_oper_i && !tbl_write_i && step_read && (step_slot_q == oper_slot)) ||
+      (tbl_oper_i && !tbl_write_i && runs_read && (runs_slot_q == oper_slot));
   assign table_issue = tbl_valid_i && (table_q == TABLE_IDLE) && !table_wait;
   assign table_bank_read = table_issue && tbl_oper_i && !tbl_write_i;
 
@@ -864,6 +665,7 @@ module mtn_gate_list #(
 
   always_comb begin
     walk_grant = 1'b0;
+    runs_grant = 1'b0;
     for (int unsigned b = 0; b < 2; b++) begin
       bank_en[b]    = 1'b0;
       bank_we[b]    = 1'b0;
@@ -881,6 +683,10 @@ module mtn_gate_list #(
       end else if (step_read && (step_slot_q == 1'(b))) begin
         bank_en[b]   = 1'b1;
         bank_addr[b] = step_read_index;
+      end else if (runs_read && (runs_slot_q == 1'(b))) begin
+        bank_en[b]   = 1'b1;
+        bank_addr[b] = runs_index;
+        runs_grant   = 1'b1;
       end else if (table_bank_read && (oper_slot == 1'(b))) begin
         bank_en[b]   = 1'b1;
         bank_addr[b] = tbl_entry_i;
@@ -906,10 +712,6 @@ module mtn_gate_list #(
                     rst_ni)
   `MTN_ASSERT_HANDSHAKE(TableHeld, tbl_valid_i, tbl_done_o, {tbl_write_i, tbl_oper_i, tbl_entry_i},
                         clk_i, rst_ni)
-  `MTN_ASSERT(
-      PrepInTime,
-      (prep_q != PREP_IDLE && 32'(prep_count_q) == ACCEPT_CYCLES - 2) |-> (prep_q == PREP_WAIT && !pass_active_q && !pass_data_q),
-      clk_i, rst_ni)
   `MTN_COVER(ChangeAccepted, accept_q, clk_i, rst_ni)
   `MTN_COVER(StepArmed, step_armed, clk_i, rst_ni)
 

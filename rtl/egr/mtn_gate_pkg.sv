@@ -190,12 +190,15 @@ package mtn_gate_pkg;
   // times, as ns and a 32-bit fraction
   localparam logic [39:0] TWO_EDGES = 40'h5_8E38E38E;
   localparam logic [39:0] THREE_EDGES = 40'h8_55555555;
+  localparam logic [39:0] FOUR_EDGES = 40'hB_1C71C71C;
 
   typedef struct packed {
     gate_time_t       pred;          // time of the next cycle
     gate_time_t       far_time;      // time of the cycle after the next one
     logic [SEC_W-1:0] far_sec_next;  // far_time.sec + 1
     logic             far_fraction;  // far_time has a nonzero fraction
+    gate_time_t       later_time;      // time three cycles ahead
+    logic             later_fraction;  // later_time has a nonzero fraction
     gate_time_t       step_at;
     logic             step_due;      // pred at or after step_at
     time_diff_t       step_sum;      // step_at plus the offset, not yet normal
@@ -248,6 +251,8 @@ package mtn_gate_pkg;
     next.far_time = time_ahead(bcast.now, THREE_EDGES, sec_next, wrap, fraction);
     next.far_sec_next = wrap ? add_wide(bcast.now.sec, SEC_W'(1), 1'b1) : sec_next;
     next.far_fraction = (fraction != '0);
+    next.later_time = time_ahead(bcast.now, FOUR_EDGES, sec_next, wrap, fraction);
+    next.later_fraction = (fraction != '0);
     at = '{sec: bcast.step_at_sec, ns: bcast.step_at_ns};
     offset = '{sec: bcast.step_sec, ns: bcast.step_ns};
     next.step_at = at;

@@ -8,11 +8,9 @@ module mtn_gate_timeline #(
     parameter  int unsigned DEPTH     = 256,
     parameter  bit          HOLD_OPS  = 1'b1,
     parameter  int unsigned LOOKAHEAD = 8,
-    parameter  bit          REMAIN    = 1'b1,
     localparam int unsigned INDEX_W   = $clog2(DEPTH),
     localparam int unsigned LENGTH_W  = $clog2(DEPTH + 1),
-    localparam int unsigned ENTRY_W   = N_GATES + EXTRA_W + 32 + 32 + 2,
-    localparam int unsigned REMAIN_W  = mtn_pkg::GATE_REMAIN_W
+    localparam int unsigned ENTRY_W   = N_GATES + EXTRA_W + 32 + 32 + 2
 ) (
     input logic clk_i,
     // The assertion macros sample the reset in their disable condition.
@@ -23,7 +21,7 @@ module mtn_gate_timeline #(
     /* verilator lint_off UNUSEDSIGNAL */
     input mtn_pkg::time_bcast_t time_bcast_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    // Without REMAIN only the predicted time and the step terms are used.
+    // Only the predicted time and the step terms are used.
     /* verilator lint_off UNUSEDSIGNAL */
     input mtn_gate_pkg::gate_clock_t clock_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -35,14 +33,10 @@ module mtn_gate_timeline #(
     input logic [1:0][31:0] slot_cycle_i,
     input logic [1:0][32:0] slot_span_i,  // cycle plus extension
     input logic [1:0][LENGTH_W-1:0] slot_length_i,  // entries inside the cycle
-    input logic [1:0][N_GATES-1:0] slot_open_i,  // gates never closed
     input logic [1:0] slot_wrap_i,  // hold level at the cycle end
     // pending change
-    input logic pending_i,
     input logic change_known_i,
     input mtn_gate_pkg::gate_time_t change_time_i,
-    input logic [N_GATES-1:0] change_gates_i,  // first entry of the new list
-    input mtn_gate_pkg::gate_time_t change_floor_i,  // earliest change time
     input mtn_gate_pkg::gate_time_t accept_time_i,  // cycles from here may extend
     input logic accept_i,
     // position after a pending step
@@ -67,8 +61,12 @@ module mtn_gate_timeline #(
     output logic switched_o,
     output logic [INDEX_W-1:0] entry_o,
     output logic [N_GATES-1:0] open_o,
-    output logic [N_GATES-1:0][REMAIN_W-1:0] remain_o,
     output logic hold_o,
+    // for the time left, ahead of the registered state
+    output mtn_gate_pkg::gate_time_t head_start_o,  // start of the current entry's cycle
+    output logic restart_o,  // a new list or a step takes the head
+    output logic [N_GATES-1:0] open_next_o,
+    output logic hold_next_o,
     output logic [EXTRA_W-1:0] extra_o
 );
 
@@ -140,20 +138,15 @@ module mtn_gate_timeline #(
     end
   end
 
-  gate_time_t step_at;
-  assign step_at = '{sec: time_bcast_i.step_at_sec, ns: time_bcast_i.step_at_ns};
 
   // STATE
   item_t      [LOOKAHEAD-1:0] items_q;
   logic       [  COUNT_W-1:0] count_q;
-  logic       [LOOKAHEAD-1:0] filled_q;  // items below count_q
-  logic       [LOOKAHEAD-1:0] last_q;  // item at count_q - 1
   logic       [  COUNT_W-1:0] passed_q;  // items already reached by the advanced time
   item_t                      head_q;
   logic                       head_valid_q;
   gate_time_t                 head_start_q;  // start of the head's cycle
   logic                       freeze_q;  // time of the cycle after a step load is not predicted
-  logic       [          2:0] settle_q;  // remain pipeline refills after a restart
   logic                       accept_wait_q;
 
   walk_e                      walk_q;
@@ -331,28 +324,20 @@ module mtn_gate_timeline #(
     if (!rst_ni) begin
       items_q       <= '0;
       count_q       <= '0;
-      filled_q      <= '0;
-      last_q        <= '0;
       passed_q      <= '0;
       head_q        <= '0;
       head_valid_q  <= 1'b0;
       head_start_q  <= '0;
       freeze_q      <= 1'b0;
-      settle_q      <= '0;
       accept_wait_q <= 1'b0;
       switched_o    <= 1'b0;
     end else begin
       items_q      <= items_d;
       count_q      <= count_d;
-      for (int unsigned i = 0; i < LOOKAHEAD; i++) begin
-        filled_q[i] <= (i < 32'(count_d));
-        last_q[i]   <= (i + 1 == 32'(count_d));
-      end
       passed_q     <= passed_d;
       head_q       <= head_d;
       head_valid_q <= head_valid_d;
       freeze_q     <= step_load;
-      settle_q     <= {settle_q[1:0], step_load || accept_now};
       switched_o   <= enable_i && head_valid_d && (!head_valid_q || (head_d.slot != head_q.slot));
       if (!enable_i) begin
         accept_wait_q <= 1'b0;
@@ -503,141 +488,39 @@ module mtn_gate_timeline #(
     end
   end
 
-  // NEXT CLOSE OF EACH GATE
-  // Stage one finds the first queued item that closes the gate, or a bound
-  // when none does. Stage two applies the pending change and step.
-  gate_time_t [N_GATES-1:0] close_q;
-  logic       [N_GATES-1:0] close_none_q;  // no close within the horizon
-  logic       [N_GATES-1:0] close_now_q;  // nothing queued, report zero
-  gate_time_t [N_GATES-1:0] bound_q;
-  logic       [N_GATES-1:0] bound_none_q;
-  logic       [N_GATES-1:0] bound_now_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      close_q      <= '0;
-      close_none_q <= '0;
-      close_now_q  <= '0;
-      bound_q      <= '0;
-      bound_none_q <= '0;
-      bound_now_q  <= '0;
-    end else if (REMAIN) begin
-      for (int unsigned g = 0; g < N_GATES; g++) begin
-        logic       found;
-        gate_time_t close;
-        gate_time_t last;
-        logic       none;
-        logic       zero;
-        found = 1'b0;
-        close = '0;
-        last  = '0;
-        for (int unsigned i = 0; i < LOOKAHEAD; i++) begin
-          if (!found && filled_q[i] && !items_q[i].gates[g]) begin
-            found = 1'b1;
-            close = items_q[i].start;
-          end
-          if (last_q[i]) last = items_q[i].start;
-        end
-        none = 1'b0;
-        zero = 1'b0;
-        if (!found) begin
-          if ((walk_q == WALK_IDLE) ||
-              (!pending_i && slot_open_i[walk_slot_q][g] && (walk_slot_q == head_q.slot))) begin
-            none = 1'b1;
-          end else if (filled_q[0]) begin
-            close = last;
-          end else begin
-            zero = 1'b1;
-          end
-        end
-        close_q[g]      <= close;
-        close_none_q[g] <= none;
-        close_now_q[g]  <= zero;
-      end
-
-      // The earliest of the close, the step, the change and the change
-      // floor, with every pair compared side by side
-      for (int unsigned g = 0; g < N_GATES; g++) begin
-        logic close_valid;
-        logic step_valid;
-        logic change_valid;
-        logic floor_valid;
-        logic take_step;
-        logic take_change;
-        logic take_floor;
-        close_valid = !close_none_q[g];
-        step_valid = time_bcast_i.step_pending;
-        change_valid = change_known_i && !change_gates_i[g];
-        floor_valid = pending_i && !change_known_i;
-        take_floor = floor_valid &&
-            (!close_valid || !time_ge(change_floor_i, close_q[g])) &&
-            (!step_valid || !time_ge(change_floor_i, step_at)) &&
-            (!change_valid || !time_ge(change_floor_i, change_time_i));
-        take_change = !take_floor && change_valid &&
-            (!close_valid || !time_ge(change_time_i, close_q[g])) &&
-            (!step_valid || !time_ge(change_time_i, step_at));
-        take_step = !take_floor && !take_change && step_valid &&
-            (!close_valid || !time_ge(step_at, close_q[g]));
-        bound_q[g] <= take_floor ? change_floor_i : take_change ? change_time_i :
-            take_step ? step_at : close_q[g];
-        bound_none_q[g] <= !(close_valid || step_valid || change_valid || floor_valid);
-        bound_now_q[g] <= close_now_q[g];
-      end
-    end
-  end
-
-  // TIME LEFT
-  // The differences are taken a cycle ahead against the time of the cycle
-  // after next, and the output stage only clamps and gates them.
-  logic [ N_GATES-1:0][REMAIN_W-1:0] left_q;
-  logic [REMAIN_W-1:0]               step_left_q;
-  logic [ N_GATES-1:0]               left_now_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      left_q      <= '1;
-      step_left_q <= '1;
-      left_now_q  <= '0;
-    end else if (REMAIN) begin
-      step_left_q <= time_bcast_i.step_pending ? time_remain(step_at, clock_i.far_time, clock_i.far_sec_next, clock_i.far_fraction) : '1;
-      for (int unsigned g = 0; g < N_GATES; g++) begin
-        left_q[g] <= bound_none_q[g] ? '1 : time_remain(bound_q[g], clock_i.far_time, clock_i.far_sec_next, clock_i.far_fraction);
-      end
-      left_now_q <= bound_now_q;
-    end
-  end
-
   // OUTPUTS
+  logic [N_GATES-1:0] open_next;
+  logic               hold_next;
+
+  always_comb begin
+    logic ahead_level;
+    open_next = !enable_i ? '1 : head_valid_d ? head_d.gates : admin_gates_i;
+    // Hold covers every entry that starts before the advanced time, so a
+    // short hold entry is not skipped.
+    ahead_level = 1'b0;
+    for (int unsigned i = 0; i < LOOKAHEAD; i++) begin
+      if (i < 32'(passed_d)) ahead_level |= items_d[i].level;
+    end
+    hold_next = enable_i && ((head_valid_d && head_d.level) || ahead_level);
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      open_o   <= '1;
-      remain_o <= '1;
-      hold_o   <= 1'b0;
-      extra_o  <= '0;
+      open_o  <= '1;
+      hold_o  <= 1'b0;
+      extra_o <= '0;
     end else begin
-      logic [N_GATES-1:0] open;
-      logic               ahead_level;
-      open = !enable_i ? '1 : head_valid_d ? head_d.gates : admin_gates_i;
-      open_o  <= open;
+      open_o  <= open_next;
       extra_o <= (enable_i && head_valid_d) ? head_d.extra : admin_extra_i;
-      // Hold covers every entry that starts before the advanced time, so a
-      // short hold entry is not skipped.
-      ahead_level = 1'b0;
-      for (int unsigned i = 0; i < LOOKAHEAD; i++) begin
-        if (i < 32'(passed_d)) ahead_level |= items_d[i].level;
-      end
-      hold_o <= enable_i && ((head_valid_d && head_d.level) || ahead_level);
-      for (int unsigned g = 0; g < N_GATES; g++) begin
-        if (!REMAIN || !enable_i) begin
-          remain_o[g] <= '1;
-        end else if (!open[g] || (settle_q != '0) || step_load || accept_now || left_now_q[g]) begin
-          remain_o[g] <= '0;
-        end else begin
-          remain_o[g] <= (step_left_q < left_q[g]) ? step_left_q : left_q[g];
-        end
-      end
+      hold_o  <= hold_next;
     end
   end
+
+  assign open_next_o = open_next;
+  assign hold_next_o = hold_next;
+  assign head_start_o = head_start_q;
+  assign restart_o = enable_i && (step_load ||
+      (head_valid_d && (!head_valid_q || (head_d.slot != head_q.slot))));
 
   assign running_o = head_valid_q;
   assign oper_slot_o = head_q.slot;

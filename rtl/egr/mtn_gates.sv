@@ -24,6 +24,7 @@ module mtn_gates #(
     output mtn_pkg::tbl_rsp_t                        tbl_rsp_o,
     output logic                                     init_done_o,
     output mtn_pkg::gate_status_t [N_LINE_PORTS-1:0] gate_status_o,
+    output mtn_pkg::gate_runs_t   [N_LINE_PORTS-1:0] gate_runs_o,
     output logic                                     irq_change_o
 );
 
@@ -86,7 +87,6 @@ module mtn_gates #(
   logic       [N_LINE_PORTS-1:0]                  table_refused;
   logic       [N_LINE_PORTS-1:0][NUM_CLASSES-1:0] table_gates;
   logic       [N_LINE_PORTS-1:0][            1:0] table_op;
-  mtn_pkg::gate_status_t [N_LINE_PORTS-1:0]       engine_status;
   logic       [N_LINE_PORTS-1:0][           31:0] table_interval;
   logic       [N_LINE_PORTS-1:0][           31:0] table_offset;
 
@@ -174,38 +174,16 @@ module mtn_gates #(
         .tbl_interval_o   (table_interval[p]),
         .tbl_offset_o     (table_offset[p]),
         .init_done_o      (init_done[p]),
-        .open_o           (engine_status[p].open),
-        .remain_o         (engine_status[p].remain),
-        .hold_o           (engine_status[p].hold),
-        .extra_o          (current_op[p])
+        .open_o           (gate_status_o[p].open),
+        .remain_o         (gate_status_o[p].remain),
+        .hold_o           (gate_status_o[p].hold),
+        .extra_o          (current_op[p]),
+        .hold_remain_o    (gate_runs_o[p].hold_remain),
+        .hold_limited_o   (gate_runs_o[p].hold_limited),
+        .windows_known_o  (gate_runs_o[p].windows_known),
+        .window_o         (gate_runs_o[p].window),
+        .free_window_o    (gate_runs_o[p].free_window)
     );
-  end
-
-  // NEW LIST MARK
-  // A closed class reports remain 1 instead of 0 from the first cycle of a
-  // new oper list until a cycle with a closed class, so that the scheduler
-  // restarts its too-long counts there.
-  logic [N_LINE_PORTS-1:0] mark_q;
-  logic [N_LINE_PORTS-1:0] mark;
-
-  always_comb begin
-    gate_status_o = engine_status;
-    for (int unsigned p = 0; p < N_LINE_PORTS; p++) begin
-      mark[p] = changed[p] || mark_q[p];
-      for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
-        if (mark[p] && !engine_status[p].open[c]) gate_status_o[p].remain[c] = 1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      mark_q <= '0;
-    end else begin
-      for (int unsigned p = 0; p < N_LINE_PORTS; p++) begin
-        mark_q[p] <= enable_q[p] && mark[p] && (&engine_status[p].open);
-      end
-    end
   end
 
   assign init_done_o = &init_done;

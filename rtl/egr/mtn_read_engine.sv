@@ -66,7 +66,8 @@ module mtn_read_engine #(
     output mtn_pkg::lane_t                                            drop_lane_o,
     output mtn_pkg::class_t                                           drop_class_o,
     output mtn_pkg::copy_t                                            drop_copy_o,
-    output logic                                                      drop_return_o
+    output logic                                                      drop_return_o,
+    input  logic                                                      event_ready_i
 );
 
   localparam int unsigned HOST_LANE = 2 * N_LINE_PORTS;
@@ -322,10 +323,13 @@ module mtn_read_engine #(
   logic [NUM_TX_LANES-1:0] finish_first;
   logic [NUM_TX_LANES-1:0] self_release;
 
+  // An aborted copy with no word in its FIFO gives its own drop event, so it
+  // waits while the statistics input has no room.
   always_comb begin
     for (int l = 0; l < NUM_TX_LANES; l++) begin
       finish[l] = act_ready_q[l] && (cells_out_q[l] == '0) &&
-          (abort_q[l] || ((req_bytes_q[l] == '0) && (ret_bytes_q[l] == '0)));
+          (abort_q[l] || ((req_bytes_q[l] == '0) && (ret_bytes_q[l] == '0))) &&
+          !(abort_q[l] && !sof_pushed_q[l] && !event_ready_i);
       self_release[l] = (l == HOST_LANE) || !sof_pushed_q[l];
     end
     finish_valid = |finish;
@@ -509,6 +513,8 @@ module mtn_read_engine #(
                     clk_i, rst_ni)
   `MTN_ASSERT(ClaimMatchesLane, rel_claim_o == (finish_valid && self_release[finish_lane]), clk_i,
               rst_ni)
+  `MTN_ASSERT_NEVER(DropWhileHeld, finish_valid && abort_q[finish_lane] &&
+                    !sof_pushed_q[finish_lane] && !event_ready_i, clk_i, rst_ni)
   `MTN_COVER(BurstServed, burst_active_q && grant && (grant_tier == 3'(TIER_BURST)), clk_i, rst_ni)
   `MTN_COVER(UrgentServed, grant && (grant_tier == 3'(TIER_URGENT_XGMII)), clk_i, rst_ni)
 

@@ -40,6 +40,7 @@ module mtn_scheduler #(
     input logic [NUM_LINE_LANES-1:0] lane_full_i,  // pending and returned copies reach the limit
     // gates and ports
     input mtn_pkg::gate_status_t [N_LINE_PORTS-1:0] gate_status_i,
+    input mtn_pkg::gate_runs_t [N_LINE_PORTS-1:0] gate_runs_i,
     input logic [N_LINE_PORTS-1:0] preempt_active_i,
     input logic [NUM_PORTS-1:0] port_blocked_i,
     input logic [NUM_LINE_LANES-1:0][PROJ_W-1:0] projection_i,  // wire bytes per line lane
@@ -53,7 +54,6 @@ module mtn_scheduler #(
     input logic [N_LINE_PORTS-1:0][15:0] path_express_i,  // ns
     input logic [N_LINE_PORTS-1:0][15:0] path_preempt_i,
     input logic [N_LINE_PORTS-1:0][1:0] add_frag_size_i,
-    input logic [N_LINE_PORTS-1:0][3:0] too_long_windows_i,
     input mtn_pkg::len_t [NUM_LINE_QUEUES-1:0] max_sdu_i,  // 0: no limit
     input logic [NUM_TX_LANES-1:0] lane_idle_i,  // lane takes a copy
     // copies that left the lanes or came back, for the shapers and order
@@ -86,14 +86,12 @@ module mtn_scheduler #(
   localparam int unsigned MIN_WIRE_BYTES = mtn_pkg::MIN_FRAME_BYTES;
   localparam int unsigned WIRE_OVERHEAD = 24;  // preamble and SFD, FCS, IFG
   localparam int unsigned LANE_INDEX_W = $clog2(NUM_TX_LANES);
-  localparam int unsigned REMAIN_W = mtn_pkg::GATE_REMAIN_W;
   localparam int unsigned NS_W = 20;  // admission sums, ns
   localparam int unsigned STALE_NS = 8;  // fits flags lag the gate state by up to two cycles
-  localparam int unsigned LATEST_MARGIN_NS = 8;
+  localparam int unsigned WINDOW_MARGIN_NS = 12;  // STALE_NS and the first cycle of a window
   localparam int unsigned HOLDOFF = 5;  // cycles a port waits after a selection
   localparam int unsigned AGE_READY = 3;  // cycles from a new head to its fits flag
   localparam int unsigned INFLIGHT_W = 4;
-  localparam int unsigned NS_PER_SEC = mtn_pkg::NS_PER_SEC;
 
   typedef logic [NS_W-1:0] ns_t;
 
@@ -126,40 +124,6 @@ module mtn_scheduler #(
     return (p >= int'(N_GMII));
   endfunction
 
-  // Seconds compare modulo 4, as MAC tx does: true when a is after b.
-  function automatic logic after(logic [1:0] a_sec, logic [mtn_pkg::NS_W-1:0] a_ns,
-                                 logic [1:0] b_sec, logic [mtn_pkg::NS_W-1:0] b_ns);
-    logic [1:0] seconds;
-    seconds = a_sec - b_sec;
-    if (seconds == 2'd0) begin
-      return a_ns > b_ns;
-    end
-    return (seconds != 2'd3);
-  endfunction
-
-  // A time offset ns after now, as a latest_start_t. The sum and the sum
-  // less a second are formed side by side, so the carry into the seconds
-  // costs no second adder in series.
-  function automatic mtn_pkg::latest_start_t time_after(
-      logic limited, logic [mtn_pkg::EPOCH_W-1:0] epoch, logic [1:0] sec,
-      logic [mtn_pkg::NS_W-1:0] ns, logic [30:0] offset);
-    mtn_pkg::latest_start_t result;
-    logic [29:0] sum;  // below 2^30, since the offset is below 2^25
-    logic [30:0] wrapped;
-    sum = ns + 30'(offset);
-    wrapped = 31'(ns) + offset - 31'(NS_PER_SEC);
-    result.valid = limited;
-    result.epoch = epoch;
-    if (!wrapped[30]) begin
-      result.sec = sec + 1'b1;
-      result.ns  = mtn_pkg::NS_W'(wrapped);
-    end else begin
-      result.sec = sec;
-      result.ns  = mtn_pkg::NS_W'(sum);
-    end
-    return result;
-  endfunction
-
   // QUEUE HEADS
   // A lane's returned copies go ahead of their class queues, in order. A
   // class with a returned copy behind another class's is held until that
@@ -173,6 +137,8 @@ module mtn_scheduler #(
   mtn_pkg::len_t [NUM_QUEUES-1:0] head_length_q;
   logic [NUM_QUEUES-1:0][1:0] age_q;
   logic [NUM_LINE_QUEUES-1:0][INFLIGHT_W-1:0] inflight_q;
+  logic [NUM_LINE_QUEUES-1:0] inflight_any;
+  logic [NUM_LINE_QUEUES-1:0] passed;  // latest start of a copy in flight has passed
 
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
@@ -230,8 +196,8 @@ module mtn_scheduler #(
   ns_t [N_LINE_PORTS-1:0] preempt_base_q;
   logic [NUM_LINE_QUEUES-1:0][WIRE_W-1:0] need_bytes_q;
   ns_t [NUM_LINE_QUEUES-1:0] need_ns_q;
-  ns_t [NUM_LINE_QUEUES-1:0] alone_ns_q;
   logic [NUM_LINE_QUEUES-1:0] fits_q;
+  logic [NUM_LINE_QUEUES-1:0] no_window_q;
   logic [NUM_LINE_QUEUES-1:0] sdu_over_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -265,8 +231,8 @@ module mtn_scheduler #(
     if (!rst_ni) begin
       need_bytes_q <= '0;
       need_ns_q    <= '0;
-      alone_ns_q   <= '0;
       fits_q       <= '0;
+      no_window_q  <= '0;
       sdu_over_q   <= '0;
     end else begin
       for (int q = 0; q < NUM_LINE_QUEUES; q++) begin
@@ -277,6 +243,7 @@ module mtn_scheduler #(
         ns_t base;
         ns_t path;
         logic [NS_W:0] total;
+        logic [mtn_pkg::GATE_RUN_W-1:0] window;
         p = q / NUM_CLASSES;
         c = q % NUM_CLASSES;
         preempt = preempt_map_i[p][c];
@@ -290,10 +257,17 @@ module mtn_scheduler #(
         need_ns_q[q] <= ns_of(PROJ_W'(need_bytes_q[q]), xgmii_port(p));
         base = preempt ? preempt_base_q[p] : express_base_q[p];
         path = preempt ? ns_t'(path_preempt_i[p]) : ns_t'(path_express_i[p]);
-        alone_ns_q[q] <= need_ns_q[q] + path + ns_t'(STALE_NS);
         total = {1'b0, base} + {1'b0, need_ns_q[q]};
-        fits_q[q] <= (&gate_status_i[p].remain[c]) ||
-            (total <= (NS_W + 1)'(gate_status_i[p].remain[c]));
+        fits_q[q] <= ((&gate_status_i[p].remain[c]) ||
+                      (total <= (NS_W + 1)'(gate_status_i[p].remain[c]))) &&
+            (!(preempt && preempt_active_i[p] && gate_runs_i[p].hold_limited) ||
+             (total <= (NS_W + 1)'(gate_runs_i[p].hold_remain)));
+        // The longest usable window of the class, from the run tables
+        window = (preempt && preempt_active_i[p]) ? gate_runs_i[p].free_window[c] :
+            gate_runs_i[p].window[c];
+        no_window_q[q] <= gate_runs_i[p].windows_known &&
+            ((NS_W + 2)'(need_ns_q[q]) + (NS_W + 2)'(path) + (NS_W + 2)'(WINDOW_MARGIN_NS) >
+             (NS_W + 2)'(window));
         sdu_over_q[q] <= (max_sdu_i[q] != '0) && (head_length_q[q] > max_sdu_i[q]);
       end
     end
@@ -313,123 +287,15 @@ module mtn_scheduler #(
   end
 
   // TOO LONG FOR ANY WINDOW
-  // A head copy that stays the head through too_long_windows whole windows
-  // of its gate in a row, and never fits from an empty port in any of them,
-  // is dropped. A window also counts as fit when its measured length covers
-  // the copy, because the gate engine may report a close short of the truth
-  // for the whole window while its lookahead is short. A time step moves
-  // every list, so it restarts every count, and a new list of a port, which
-  // its gate status marks with a nonzero remain of a closed class, restarts
-  // the counts of the port. So does a new too-long windows setting, because
-  // software lowers it with a new list.
-  localparam int unsigned STEP_QUIET = 4;  // cycles after an epoch change with no window counted
-  localparam int unsigned TICK_W = 4;
-
-  logic [mtn_pkg::EPOCH_W-1:0] epoch_q;
-  logic [TICK_W-1:0] tick_ns_q;  // low ns bits of the previous cycle
-  logic [$clog2(STEP_QUIET+1)-1:0] quiet_q;
-  logic [TICK_W-1:0] tick;
-  logic stepped;
-  logic [N_LINE_PORTS-1:0][3:0] windows_q;
-
-  // 10^9 is a multiple of 16, so the low ns bits step by the same amount
-  // across a second boundary.
-  assign tick = now_i.ns[TICK_W-1:0] - tick_ns_q;
-  assign stepped = (now_i.epoch != epoch_q) || (quiet_q != '0);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      epoch_q   <= '0;
-      tick_ns_q <= '0;
-      windows_q <= '0;
-      quiet_q   <= $bits(quiet_q)'(STEP_QUIET);
-    end else begin
-      epoch_q   <= now_i.epoch;
-      tick_ns_q <= now_i.ns[TICK_W-1:0];
-      windows_q <= too_long_windows_i;
-      if (now_i.epoch != epoch_q) quiet_q <= $bits(quiet_q)'(STEP_QUIET);
-      else if (quiet_q != '0) quiet_q <= quiet_q - 1'b1;
-    end
-  end
-
-  logic [N_LINE_PORTS-1:0] restart;
-
-  always_comb begin
-    restart = '0;
-    for (int p = 0; p < N_LINE_PORTS; p++) begin
-      if (too_long_windows_i[p] != windows_q[p]) restart[p] = 1'b1;
-      for (int c = 0; c < NUM_CLASSES; c++) begin
-        if (!gate_status_i[p].open[c] && (gate_status_i[p].remain[c] != '0)) restart[p] = 1'b1;
-      end
-    end
-  end
-
-  logic [NUM_LINE_QUEUES-1:0] open_q;
-  logic [NUM_LINE_QUEUES-1:0] whole_q;  // the head has seen the window from its opening
-  logic [NUM_LINE_QUEUES-1:0] fit_seen_q;
-  logic [NUM_LINE_QUEUES-1:0][3:0] misses_q;
-  ns_t [NUM_LINE_QUEUES-1:0] elapsed_q;  // ns since the window opened, saturating
+  // A head copy that fits no usable window of the running or the pending
+  // list, or is above its maximum SDU, is dropped.
   logic [NUM_QUEUES-1:0] doomed;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      open_q     <= '0;
-      whole_q    <= '0;
-      fit_seen_q <= '0;
-      misses_q   <= '0;
-      elapsed_q  <= '0;
-    end else begin
-      for (int q = 0; q < NUM_LINE_QUEUES; q++) begin
-        int   p;
-        int   c;
-        logic open;
-        logic ready;
-        logic fits_alone;
-        logic [NS_W:0] elapsed;
-        p = q / NUM_CLASSES;
-        c = q % NUM_CLASSES;
-        open = gate_status_i[p].open[c];
-        ready = head_valid_q[q] && (age_q[q] == 2'(AGE_READY));
-        fits_alone = (&gate_status_i[p].remain[c]) ||
-            ((NS_W + 1)'(alone_ns_q[q]) <= (NS_W + 1)'(gate_status_i[p].remain[c]));
-        open_q[q] <= open;
-
-        elapsed = {1'b0, elapsed_q[q]} + (NS_W + 1)'(tick);
-        if (open && !open_q[q]) elapsed_q[q] <= '0;
-        else if (open) elapsed_q[q] <= elapsed[NS_W] ? '1 : elapsed[NS_W-1:0];
-
-        if (!ready || stepped || restart[p]) begin
-          whole_q[q]    <= 1'b0;
-          fit_seen_q[q] <= 1'b0;
-          misses_q[q]   <= '0;
-        end else if (open && !open_q[q]) begin
-          whole_q[q]    <= 1'b1;
-          fit_seen_q[q] <= fits_alone;
-        end else if (open) begin
-          fit_seen_q[q] <= fit_seen_q[q] || fits_alone;
-        end else if (open_q[q]) begin
-          whole_q[q] <= 1'b0;
-          if (whole_q[q]) begin
-            if (fit_seen_q[q] || (elapsed_q[q] >= alone_ns_q[q])) begin
-              misses_q[q] <= '0;
-            end else if (misses_q[q] != 4'hf) begin
-              misses_q[q] <= misses_q[q] + 1'b1;
-            end
-          end
-        end
-      end
-    end
-  end
 
   always_comb begin
     doomed = '0;
     for (int q = 0; q < NUM_LINE_QUEUES; q++) begin
-      int p;
-      p = q / NUM_CLASSES;
       doomed[q] = head_valid_q[q] && head_valid[q] && (age_q[q] == 2'(AGE_READY)) &&
-          (sdu_over_q[q] || ((too_long_windows_i[p] != '0) &&
-                             (too_long_windows_i[p] == windows_q[p]) &&
-                             (misses_q[q] >= too_long_windows_i[p])));
+          (sdu_over_q[q] || no_window_q[q]);
     end
   end
 
@@ -467,7 +333,7 @@ module mtn_scheduler #(
           // A full lane takes only its returned copies, which do not add to
           // its count, so that a copy from a queue never waits on them.
           ready = ready && (age_q[q] == 2'(AGE_READY)) && gate_status_i[p].open[c] &&
-              fits_q[q] && !doomed[q] && !held[q] &&
+              fits_q[q] && !doomed[q] && !held[q] && !passed[q] &&
               (head_return[q] || !lane_full_i[2*p+int'(preempt_map_i[p][c])]);
           lane_eligible[2*p+int'(preempt_map_i[p][c])][c] = ready;
         end
@@ -663,130 +529,36 @@ module mtn_scheduler #(
   end
 
   // LATEST START
-  // The copy may start on the wire until the time left to its close less
-  // its own time after the SFD. Copies of a queue still in flight bound the
-  // latest start of the next one, so that a late copy can never be passed by
-  // a later copy of its queue.
   logic sel_line;
-  logic lat1_valid_q;
-  logic lat1_limited_q;
-  logic [QUEUE_W-1:0] lat1_queue_q;
-  mtn_pkg::lane_t lat1_lane_q;
-  logic [NS_W:0] lat1_offset_q;
-  logic [REMAIN_W-1:0] lat1_remain_q;
-  logic lat1_chain_q;
-  logic [mtn_pkg::NS_W-1:0] lat1_now_ns_q;
-  logic [1:0] lat1_now_sec_q;
-  logic [mtn_pkg::EPOCH_W-1:0] lat1_now_epoch_q;
-  logic lat2_valid_q;
-  logic [QUEUE_W-1:0] lat2_queue_q;
-  mtn_pkg::lane_t lat2_lane_q;
-  mtn_pkg::latest_start_t lat2_latest_q;
-  mtn_pkg::latest_start_t lat2_close_q;
-  logic lat2_chain_q;
-  mtn_pkg::latest_start_t [NUM_LINE_QUEUES-1:0] last_latest_q;
 
   assign sel_line = last_valid_q && !last_discard_q && (32'(last_lane_q) != HOST_LANE);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lat1_valid_q   <= 1'b0;
-      lat1_limited_q <= 1'b0;
-      lat1_queue_q   <= '0;
-      lat1_lane_q    <= '0;
-      lat1_offset_q  <= '0;
-      lat1_remain_q  <= '0;
-      lat1_chain_q   <= 1'b0;
-      lat1_now_ns_q    <= '0;
-      lat1_now_sec_q   <= '0;
-      lat1_now_epoch_q <= '0;
-    end else begin
-      // The selection of the cycle before, with the gate state and time of
-      // this cycle. The copy itself is already counted in flight.
-      lat1_valid_q <= sel_line;
-      if (sel_line) begin
-        int p;
-        int c;
-        logic [NS_W+1:0] offset;
-        logic [REMAIN_W-1:0] remain;
-        p = int'(last_queue_q >> mtn_pkg::CLASS_W);
-        c = int'(last_queue_q[mtn_pkg::CLASS_W-1:0]);
-        remain = gate_status_i[p].remain[c];
-        // The need less the IFG, rounded down, so that the latest start holds
-        // for the start of the preamble, where MAC tx makes its check.
-        offset = (NS_W + 2)'(remain) + (NS_W + 2)'(xgmii_port(p) ? 9 : 96) -
-            (NS_W + 2)'(need_ns_q[last_queue_q]) - (NS_W + 2)'(LATEST_MARGIN_NS);
-        lat1_limited_q <= !(&remain);
-        lat1_queue_q <= last_queue_q;
-        lat1_lane_q <= last_lane_q;
-        lat1_offset_q <= offset[NS_W+1] ? '0 : offset[NS_W:0];
-        lat1_remain_q <= remain;
-        lat1_chain_q <= (inflight_q[last_queue_q] > INFLIGHT_W'(1));
-        lat1_now_ns_q <= now_i.ns;
-        lat1_now_sec_q <= now_i.sec[1:0];
-        lat1_now_epoch_q <= now_i.epoch;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lat2_valid_q  <= 1'b0;
-      lat2_queue_q  <= '0;
-      lat2_lane_q   <= '0;
-      lat2_latest_q <= '0;
-      lat2_close_q  <= '0;
-      lat2_chain_q  <= 1'b0;
-    end else begin
-      lat2_valid_q <= lat1_valid_q;
-      if (lat1_valid_q) begin
-        lat2_queue_q <= lat1_queue_q;
-        lat2_lane_q <= lat1_lane_q;
-        lat2_latest_q <= time_after(
-            lat1_limited_q, lat1_now_epoch_q, lat1_now_sec_q, lat1_now_ns_q, 31'(lat1_offset_q)
-        );
-        lat2_close_q <= time_after(
-            lat1_limited_q, lat1_now_epoch_q, lat1_now_sec_q, lat1_now_ns_q, 31'(lat1_remain_q)
-        );
-        lat2_chain_q <= lat1_chain_q;
-      end
-    end
-  end
-
-  mtn_pkg::latest_start_t chained_latest;
-
   always_comb begin
-    chained_latest = lat2_latest_q;
-    if (lat2_chain_q && last_latest_q[lat2_queue_q].valid &&
-        (!lat2_latest_q.valid || (last_latest_q[lat2_queue_q].epoch != lat2_latest_q.epoch) ||
-         after(
-            lat2_latest_q.sec,
-            lat2_latest_q.ns,
-            last_latest_q[lat2_queue_q].sec,
-            last_latest_q[lat2_queue_q].ns
-        ))) begin
-      chained_latest = last_latest_q[lat2_queue_q];
+    for (int q = 0; q < NUM_LINE_QUEUES; q++) begin
+      inflight_any[q] = (inflight_q[q] != '0);
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      latest_valid_o <= 1'b0;
-      latest_lane_o  <= '0;
-      latest_o       <= '0;
-      close_o        <= '0;
-      last_latest_q  <= '0;
-    end else begin
-      latest_valid_o <= lat2_valid_q;
-      if (lat2_valid_q) begin
-        latest_lane_o <= lat2_lane_q;
-        latest_o <= chained_latest;
-        close_o <= lat2_close_q;
-        last_latest_q[lat2_queue_q] <= chained_latest;
-      end
-    end
-  end
-
+  mtn_scheduler_latest #(
+      .N_LINE_PORTS(N_LINE_PORTS),
+      .N_GMII      (N_GMII)
+  ) u_latest (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .now_i         (now_i),
+      .gate_status_i (gate_status_i),
+      .sel_valid_i   (sel_line),
+      .sel_queue_i   (last_queue_q),
+      .sel_lane_i    (last_lane_q),
+      .sel_need_ns_i (need_ns_q[last_queue_q]),
+      .sel_chain_i   (inflight_q[last_queue_q] > INFLIGHT_W'(1)),
+      .inflight_i    (inflight_any),
+      .passed_o      (passed),
+      .latest_valid_o(latest_valid_o),
+      .latest_lane_o (latest_lane_o),
+      .latest_o      (latest_o),
+      .close_o       (close_o)
+  );
   // COPIES IN FLIGHT PER QUEUE
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -830,7 +602,7 @@ module mtn_scheduler #(
               rst_ni)
   `MTN_ASSERT_NEVER(DequeueIdleLane, grant_valid && !lane_idle_i[grant_lane], clk_i, rst_ni)
   `MTN_ASSERT_NEVER(WireTooLong,
-                    deq_copy_valid_i && (32'(deq_wire_length_i) > mtn_pkg::MAX_FRAME_BYTES + 8),
+                    deq_copy_valid_i && (32'(deq_wire_length_i) > mtn_pkg::MAX_STORED_BYTES + 8),
                     clk_i, rst_ni)
   `MTN_ASSERT(GrantIsRequested, grant_valid |-> lane_request[grant_tier][grant_lane], clk_i,
               rst_ni)

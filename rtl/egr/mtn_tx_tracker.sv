@@ -35,6 +35,8 @@ module mtn_tx_tracker #(
     // records the MAC wrote per lane since its last tx reset, final at the flush
     input logic [N_LINE_PORTS-1:0] tx_written_valid_i,
     input logic [N_LINE_PORTS-1:0][1:0][3:0] tx_written_i,
+    // sent bit of each of the last eight records per lane, bit 0 the last
+    input logic [N_LINE_PORTS-1:0][1:0][7:0] tx_sent_i,
     output logic [N_LINE_PORTS-1:0] flush_busy_o,
     // copies returned late, per line lane
     output logic [NUM_LINE_LANES-1:0] ret_valid_o,
@@ -78,6 +80,7 @@ module mtn_tx_tracker #(
     // events
     output logic sev_valid_o,
     output mtn_pkg::stat_event_t sev_o,
+    input logic sev_ready_i,  // statistics room, nothing new starts while low
     output logic tsev_valid_o,
     output mtn_pkg::ts_event_t tsev_o,
     // counters
@@ -128,9 +131,11 @@ module mtn_tx_tracker #(
   logic [PORT_INDEX_W-1:0] walk_port;
   logic walk_pop;
   logic [LANE_INDEX_W-1:0] walk_lane;
-  logic walk_sent;
+  logic walk_lost;  // the copy's record was lost in a flush
+  logic walk_sent;  // and that record said sent
   logic [NUM_LINE_LANES-1:0][3:0] taken_q;  // records taken since the flush
   logic [NUM_LINE_LANES-1:0][3:0] lost_q;  // records lost in the flush
+  logic [NUM_LINE_LANES-1:0][7:0] lost_sent_q;  // their sent bits, the next one at lost_q - 1
 
   logic rec_any;
   logic [PORT_INDEX_W-1:0] rec_port;
@@ -281,48 +286,59 @@ module mtn_tx_tracker #(
     if (!pend_valid[walk_lane]) begin
       walk_lane = {walk_port, 1'b1};
     end
-    walk_pop  = walk_valid && !drop_valid_i && !rel_claim_i && pend_valid[walk_lane];
-    walk_sent = (lost_q[walk_lane] != '0);
+    walk_pop  = walk_valid && sev_ready_i && !drop_valid_i && !rel_claim_i && pend_valid[walk_lane];
+    walk_lost = (lost_q[walk_lane] != '0);
+    walk_sent = walk_lost && lost_sent_q[walk_lane][3'(lost_q[walk_lane]-1'b1)];
   end
 
   // RECORDS LOST IN A FLUSH
   // The MAC counts the records it writes per lane. The records that a tx
   // reset flushed from the crossing belong to the first pending copies of
-  // the lane, which left the wire, so the walk reports those as sent. Every
-  // record taken from the crossing counts, a stray one included, because
-  // the MAC counted it when it wrote it. A second pulse while the walk still
+  // the lane, and the MAC's sent bits of its last records tell the walk
+  // which of those left the wire. Every record taken from the crossing
+  // counts, a stray one included, because the MAC counted it when it wrote
+  // it. A second pulse while the walk still
   // waits adds its lost records to those the walk has not reported yet. A
   // count left over once the lane has no pending copy is stale and is not
   // added. The sum stays within the pending FIFO, so it needs no saturation.
   logic [NUM_LINE_LANES-1:0][3:0] taken;
   logic [NUM_LINE_LANES-1:0][4:0] lost_sum;
+  logic [NUM_LINE_LANES-1:0][3:0] new_lost;
 
   always_comb begin
     for (int l = 0; l < NUM_LINE_LANES; l++) begin
       logic [3:0] left;
       logic [3:0] lost;
       taken[l] = taken_q[l] + 4'(rec_take && (32'(rec_lane) == l));
-      left = lost_q[l] - 4'(walk_pop && (32'(walk_lane) == l) && walk_sent);
+      left = lost_q[l] - 4'(walk_pop && (32'(walk_lane) == l) && walk_lost);
       if (!flush_q[l/2] || !pend_valid[l]) begin
         left = '0;
       end
       lost = tx_written_valid_i[l/2] ? tx_written_i[l/2][l%2] - taken[l] : '0;
       lost_sum[l] = 5'(left) + 5'(lost);
+      new_lost[l] = lost;
     end
   end
 
+  // Records still to be reported from an earlier pulse are older than the
+  // new ones, so their sent bits move up by the new count.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      taken_q <= '0;
-      lost_q  <= '0;
+      taken_q     <= '0;
+      lost_q      <= '0;
+      lost_sent_q <= '0;
     end else begin
       for (int l = 0; l < NUM_LINE_LANES; l++) begin
         if (tx_flush_i[l/2]) begin
+          logic [7:0] new_mask;
+          new_mask = (new_lost[l] >= 4'd8) ? 8'hff : ((8'd1 << new_lost[l]) - 8'd1);
           taken_q[l] <= '0;
           lost_q[l]  <= lost_sum[l][3:0];
+          lost_sent_q[l] <= (new_lost[l] >= 4'd8) ? tx_sent_i[l/2][l%2] :
+              ((lost_sent_q[l] << new_lost[l]) | (tx_sent_i[l/2][l%2] & new_mask));
         end else begin
           taken_q[l] <= taken[l];
-          if (walk_pop && (32'(walk_lane) == l) && walk_sent) begin
+          if (walk_pop && (32'(walk_lane) == l) && walk_lost) begin
             lost_q[l] <= lost_q[l] - 1'b1;
           end
         end
@@ -369,7 +385,7 @@ module mtn_tx_tracker #(
   // cycle in which the read engine does not release.
   assign rec_blocked = rec_late ? (!ret_ready[rec_lane] && !pend_head_return[rec_lane]) :
       rel_claim_i;
-  assign rec_take = rec_any && !drop_valid_i && !walk_pop && !rec_blocked;
+  assign rec_take = rec_any && sev_ready_i && !drop_valid_i && !walk_pop && !rec_blocked;
 
   // A record with no pending copy is taken and dropped without an event, so
   // that a stale record can never count against a stream or pop a later copy.
@@ -402,7 +418,7 @@ module mtn_tx_tracker #(
     end
   end
 
-  assign host_sent_ready_o = !drop_valid_i && !walk_pop && !rec_take;
+  assign host_sent_ready_o = sev_ready_i && !drop_valid_i && !walk_pop && !rec_take;
 
   // DISCARDED HEAD COPIES
   mtn_sync_fifo #(
@@ -423,8 +439,8 @@ module mtn_tx_tracker #(
 
   // Two discards can be on their way when the room is judged.
   assign discard_room_o = (32'(discard_count) + 2 < DISCARD_DEPTH);
-  assign discard_pop = discard_out_valid && !drop_valid_i && !walk_pop && !rec_take &&
-      !(host_sent_valid_i && host_sent_ready_o) && !rel_claim_i;
+  assign discard_pop = discard_out_valid && sev_ready_i && !drop_valid_i && !walk_pop &&
+      !rec_take && !(host_sent_valid_i && host_sent_ready_o) && !rel_claim_i;
 
   // EVENT SELECT
   // An event takes the stream, timestamps and tag of its copy, not its cells or edits.
@@ -500,7 +516,7 @@ module mtn_tx_tracker #(
         ev.kind   = mtn_pkg::STAT_EGRESS_DROP;
         ev.reason = mtn_pkg::DROP_PORT_RESET;
       end
-    end else if (host_sent_valid_i && !rec_take) begin
+    end else if (host_sent_valid_i && host_sent_ready_o) begin
       copy = host_sent_copy_i;
       ev.kind = mtn_pkg::STAT_SENT;
       ev.reason = mtn_pkg::DROP_NONE;
@@ -711,7 +727,7 @@ module mtn_tx_tracker #(
   `MTN_ASSERT_HANDSHAKE(HostSentHeld, host_sent_valid_i, host_sent_ready_o, host_sent_copy_i,
                         clk_i, rst_ni)
   `MTN_ASSERT_NEVER(LostBeyondPending,
-                    walk_pop && walk_sent && (lost_q[walk_lane] > 4'(pend_count[walk_lane])),
+                    walk_pop && walk_lost && (lost_q[walk_lane] > 4'(pend_count[walk_lane])),
                     clk_i, rst_ni)
   for (genvar l = 0; l < NUM_LINE_LANES; l++) begin : g_lost_check
     `MTN_ASSERT_NEVER(LostBeyondDepth, tx_flush_i[l/2] && (lost_sum[l] > 5'(PENDING_DEPTH)),
@@ -719,7 +735,11 @@ module mtn_tx_tracker #(
     `MTN_COVER(LostAdded, tx_flush_i[l/2] && flush_q[l/2] && pend_valid[l] && (lost_q[l] != '0),
                clk_i, rst_ni)
   end
+  `MTN_ASSERT_NEVER(EventWhileHeld, ev_valid && !sev_ready_i && !drop_valid_i, clk_i, rst_ni)
   `MTN_COVER(LostRecordSent, walk_pop && walk_sent, clk_i, rst_ni)
+  `MTN_COVER(LostRecordNotSent, walk_pop && walk_lost && !walk_sent, clk_i, rst_ni)
+  `MTN_COVER(WalkHeld, walk_valid && !sev_ready_i, clk_i, rst_ni)
+  `MTN_COVER(RecordHeld, rec_any && !sev_ready_i, clk_i, rst_ni)
   `MTN_COVER(LateRecord, rec_known && rec_late, clk_i, rst_ni)
 
 endmodule

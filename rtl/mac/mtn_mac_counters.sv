@@ -53,7 +53,7 @@ module mtn_mac_counters
   localparam logic [11:0] ADDR_TX_BASE = 12'h180;
 
   localparam logic [LEN_W-1:0] DEFAULT_MAX_LENGTH = LEN_W'(1522);
-  localparam logic [LEN_W-1:0] LIMIT_MAX_LENGTH = LEN_W'(MAX_FRAME_BYTES + 4);
+  localparam logic [LEN_W-1:0] LIMIT_MAX_LENGTH = LEN_W'(MAX_LENGTH_LIMIT);
   localparam int unsigned THRESHOLD_W = CELL_W + 1;
   localparam logic [7:0] DEFAULT_VERIFY_TIME = 8'd10;  // ms
   localparam logic [7:0] LIMIT_VERIFY_TIME = 8'd128;
@@ -212,7 +212,9 @@ module mtn_mac_counters
               pause_rx_enable_q <= wdata[0];
               pause_tx_enable_q <= wdata[1];
             end
-            ADDR_MAX_LENGTH:      max_length_q <= wdata[LEN_W-1:0];
+            ADDR_MAX_LENGTH: begin
+              max_length_q <= (wdata > 32'(LIMIT_MAX_LENGTH)) ? LIMIT_MAX_LENGTH : wdata[LEN_W-1:0];
+            end
             ADDR_PAUSE_QUANTA:    quanta_q <= wdata[15:0];
             ADDR_XOFF_THRESHOLD:  xoff_threshold_q <= wdata[THRESHOLD_W-1:0];
             ADDR_XON_THRESHOLD:   xon_threshold_q <= wdata[THRESHOLD_W-1:0];
@@ -327,7 +329,7 @@ module mtn_mac_counters
 
   // Settings to the line domains
   always_comb begin
-    rx_config_o.max_length = (max_length_q > LIMIT_MAX_LENGTH) ? LIMIT_MAX_LENGTH : max_length_q;
+    rx_config_o.max_length = max_length_q;
     rx_config_o.pause_enable = pause_rx_enable_q;
     tx_config_o.pause_enable = pause_tx_enable_q;
     tx_config_o.xoff_quanta = quanta_q;

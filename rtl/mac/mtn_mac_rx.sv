@@ -53,7 +53,7 @@ module mtn_mac_rx
   localparam int unsigned HOLD_DEPTH = 8;
   localparam int unsigned COUNT_W = 16;
   localparam int unsigned STREAM_BYTES = 65;  // first length that cannot be a runt
-  localparam int unsigned MAX_STORED = MAX_FRAME_BYTES + 4;
+  localparam int unsigned MAX_STORED = MAX_LENGTH_LIMIT;  // with FCS
 
   // FRAME END RECORD
   typedef struct packed {
@@ -222,16 +222,28 @@ module mtn_mac_rx
   assign symbol = end_error_i;
   assign good = !symbol && !runt && !oversize && crc_good;
 
+  // An oversize frame that ends before the live cut stops at the last word
+  // that starts inside the maximum length, so it never passes 128 words.
+  logic [COUNT_W-1:0] last_index;
+  logic [COUNT_W-1:0] limit_index;
+
+  assign last_index  = (frame_bytes - COUNT_W'(5)) >> 4;
+  assign limit_index = (COUNT_W'(config_i.max_length) - COUNT_W'(1)) >> 4;
+
   always_comb begin
     frame_end            = '0;
     frame_end.drop       = drop_q;
     frame_end.deliver    = good && !drop_q && !pause_q;
     frame_end.error      = !good;
     frame_end.words      = drop_q ? '0 : words_q + COUNT_W'(word_done || partial_word);
-    frame_end.last_index = (frame_bytes - COUNT_W'(5)) >> 4;
+    frame_end.last_index = last_index;
     frame_end.last_bytes = 4'(frame_bytes - COUNT_W'(5));
     frame_end.length     = LEN_W'(frame_bytes - COUNT_W'(4));
     frame_end.ts         = ts_q;
+    if (oversize && (last_index > limit_index)) begin
+      frame_end.last_index = limit_index;
+      frame_end.length     = LEN_W'((limit_index + 1'b1) << 4);
+    end
   end
 
   assign frame_end_push = express_end && in_frame_q;
@@ -526,6 +538,8 @@ module mtn_mac_rx
   `MTN_ASSERT_NEVER(FrameLeftOpen, end_pop && open_q && !flush, clk_i, rst_ni)
   `MTN_ASSERT_NEVER(SofInsideFrame, lane_valid_o && lane_word_o.sof && open_q, clk_i, rst_ni)
   `MTN_ASSERT_NEVER(LaneWriteRefused, lane_valid_o && !lane_ready_i, clk_i, rst_ni)
+  `MTN_ASSERT_NEVER(WordPastLimit, lane_valid_o && (index_q >= COUNT_W'(MAX_STORED / 16)), clk_i,
+                    rst_ni)
   `MTN_ASSERT_NEVER(BeatPastWord, express_beat && (offset_q + beat_bytes_i > 5'd16), clk_i, rst_ni)
   `MTN_ASSERT_NEVER(BeatOutsideFrame, express_beat && !in_frame_q && !express_start, clk_i, rst_ni)
 

@@ -227,10 +227,10 @@ module mtn_mm_rx
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      data_limit_q <= LEN_W'(MAX_FRAME_BYTES);
+      data_limit_q <= LEN_W'(MAX_STORED_BYTES);
     end else begin
-      data_limit_q <= (max_length_i - LEN_W'(4) > LEN_W'(MAX_FRAME_BYTES)) ? LEN_W'(MAX_FRAME_BYTES)
-                    : max_length_i - LEN_W'(4);
+      data_limit_q <= (max_length_i - LEN_W'(4) > LEN_W'(MAX_STORED_BYTES)) ?
+          LEN_W'(MAX_STORED_BYTES) : max_length_i - LEN_W'(4);
     end
   end
 

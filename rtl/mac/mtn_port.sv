@@ -13,7 +13,8 @@ module mtn_port
     parameter bit XGMII = 1'b0,
     parameter int unsigned RX_FIFO_DEPTH = 16,
     parameter int unsigned TX_FIFO_DEPTH = 32,
-    localparam int unsigned TX_WRITTEN_W = 4
+    localparam int unsigned TX_WRITTEN_W = 4,
+    localparam int unsigned TX_SENT_DEPTH = 8
 ) (
     // core domain
     input  logic                                            clk_i,
@@ -45,6 +46,7 @@ module mtn_port
     input  logic                                            txrec_ready_i,
     output logic                                            tx_written_valid_o,
     output logic        [     1:0][       TX_WRITTEN_W-1:0] tx_written_o,
+    output logic        [     1:0][      TX_SENT_DEPTH-1:0] tx_sent_o,
     // line side
     input  logic                                            rx_clk_i,
     input  logic                                            rx_rst_ni,
@@ -618,6 +620,8 @@ module mtn_port
   logic [1:0][TX_WRITTEN_W-1:0]     core_written;
   logic [1:0][TX_WRITTEN_W-1:0]     written_base_q;  // count at the last flush
   logic [1:0]                       written_known_q;
+  logic [1:0][TX_SENT_DEPTH-1:0]    sent_ring_q;  // sent bit per record, at count mod 8
+  logic [1:0][TX_SENT_DEPTH-1:0]    core_sent_ring;
 
   mtn_reset_sync u_written_reset (
       .clk_i (tx_clk_i),
@@ -627,17 +631,32 @@ module mtn_port
 
   assign record_push = record_valid && record_ready;
 
+  // The sent bit goes to the ring entry that the count selects before it
+  // advances, so a write changes one bit of the ring and one of the count.
   always_ff @(posedge tx_clk_i or negedge written_rst_n) begin
     if (!written_rst_n) begin
       written_gray_q <= '0;
+      sent_ring_q    <= '0;
     end else begin
       for (int lane = 0; lane < 2; lane++) begin
         if (record_push && (32'(record.preempt) == lane)) begin
-          written_gray_q[lane] <= gray_of(binary_of(written_gray_q[lane]) + 1'b1);
+          logic [TX_WRITTEN_W-1:0] count;
+          count = binary_of(written_gray_q[lane]);
+          written_gray_q[lane] <= gray_of(count + 1'b1);
+          sent_ring_q[lane][count[$clog2(TX_SENT_DEPTH)-1:0]] <= record.sent;
         end
       end
     end
   end
+
+  mtn_sync_2ff #(
+      .WIDTH(2 * TX_SENT_DEPTH)
+  ) u_sent_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (sent_ring_q),
+      .q_o   (core_sent_ring)
+  );
 
   mtn_sync_2ff #(
       .WIDTH(2 * TX_WRITTEN_W)
@@ -663,8 +682,18 @@ module mtn_port
       written_base_q  <= '0;
       written_known_q <= '0;
       tx_written_o    <= '0;
+      tx_sent_o       <= '0;
     end else begin
       written_known_q <= {written_known_q[0], 1'b1};
+      // Bit k is the record written k records before the last one
+      for (int lane = 0; lane < 2; lane++) begin
+        for (int k = 0; k < TX_SENT_DEPTH; k++) begin
+          logic [$clog2(TX_SENT_DEPTH)-1:0] slot;
+          slot = core_written[lane][$clog2(TX_SENT_DEPTH)-1:0] - 1'b1 -
+              ($clog2(TX_SENT_DEPTH))'(k);
+          tx_sent_o[lane][k] <= core_sent_ring[lane][slot];
+        end
+      end
       if (tx_flush_o) begin
         written_base_q <= core_written;
         tx_written_o   <= '0;
@@ -762,6 +791,7 @@ module mtn_port
   `MTN_ASSERT(RxFlushTogether, rx_express_flush == rx_preempt_flush, clk_i, rst_ni)
   `MTN_ASSERT(TxFlushTogether, tx_write_flush[0] == tx_write_flush[1], clk_i, rst_ni)
   `MTN_ASSERT(WrittenStillAtFlush, tx_flush_o |-> $stable(core_written), clk_i, rst_ni)
+  `MTN_ASSERT(SentStillAtFlush, tx_flush_o |-> $stable(core_sent_ring), clk_i, rst_ni)
   `MTN_COVER(WrittenAtFlush, tx_flush_o && (tx_written_o != '0), clk_i, rst_ni)
 
 endmodule

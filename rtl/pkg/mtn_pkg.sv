@@ -23,7 +23,9 @@ package mtn_pkg;
   localparam int unsigned WORDS_PER_CELL = CELL_BYTES / WORD_BYTES;
   localparam int unsigned HEADER_W = 8 * CELL_BYTES;
   localparam int unsigned LEN_W = 14;  // frame length in bytes, FCS excluded
-  localparam int unsigned MAX_FRAME_BYTES = 2000;  // stored bytes, tags included
+  localparam int unsigned MAX_FRAME_BYTES = 2000;  // stored bytes of a host frame, tags included
+  localparam int unsigned MAX_LENGTH_LIMIT = 2048;  // MAC maximum length with FCS, 32 cells
+  localparam int unsigned MAX_STORED_BYTES = MAX_LENGTH_LIMIT - 4;  // frame from a line port
   localparam int unsigned MIN_FRAME_BYTES = 60;  // stored bytes of a minimum frame
 
   // Cell switch and drive bridge size sets
@@ -194,6 +196,17 @@ package mtn_pkg;
     logic [NUM_CLASSES-1:0][GATE_REMAIN_W-1:0] remain;
     logic                                      hold;  // MAC hold request
   } gate_status_t;
+
+  // Window figures and hold time from the run tables of one port's gate list
+  localparam int unsigned GATE_RUN_W = 20;  // ns, saturating at about 1 ms
+
+  typedef struct packed {
+    logic                                   windows_known;
+    logic [NUM_CLASSES-1:0][GATE_RUN_W-1:0] window;       // longest open run
+    logic [NUM_CLASSES-1:0][GATE_RUN_W-1:0] free_window;  // longest run clear of the hold
+    logic                                   hold_limited;
+    logic [GATE_REMAIN_W-1:0]               hold_remain;  // ns until the hold may rise
+  } gate_runs_t;
 
   typedef enum logic [1:0] {
     GATE_OP_SET     = 2'd0,  // SetGateStates

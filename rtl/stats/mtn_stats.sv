@@ -19,6 +19,7 @@ module mtn_stats
     input  stat_event_t iev_i,
     input  logic        eev_valid_i,
     input  stat_event_t eev_i,
+    output logic        eev_ready_o,
     // No table is owned, so only the strobe and index of a command are used.
     /* verilator lint_off UNUSEDSIGNAL */
     input  tbl_req_t    tbl_req_i,
@@ -51,6 +52,7 @@ module mtn_stats
       .iev_i       (iev_i),
       .eev_valid_i (eev_valid_i),
       .eev_i       (eev_i),
+      .eev_ready_o (eev_ready_o),
       .copy_valid_i(copy_valid),
       .copy_index_i(copy_index),
       .copy_ready_o(copy_ready),

@@ -7,7 +7,8 @@ module mtn_stats_front
   import mtn_stats_pkg::*;
 #(
     parameter int unsigned N_STREAMS  = MAX_STREAMS,
-    parameter int unsigned FIFO_DEPTH = 8
+    parameter int unsigned FIFO_DEPTH = 8,
+    localparam int unsigned EGRESS_SLACK = 3
 ) (
     input  logic          clk_i,
     // The assertion macros sample the reset in their disable condition.
@@ -19,6 +20,7 @@ module mtn_stats_front
     input  stat_event_t   iev_i,
     input  logic          eev_valid_i,
     input  stat_event_t   eev_i,
+    output logic          eev_ready_o,
     input  logic          copy_valid_i,
     input  record_index_t copy_index_i,
     output logic          copy_ready_o,
@@ -41,6 +43,7 @@ module mtn_stats_front
   logic egress_head_valid;
   logic ingress_pop;
   logic egress_pop;
+  logic [$clog2(FIFO_DEPTH):0] egress_count;
 
   assign ingress_in = '{gen: cur_gen_i, event_data: iev_i};
   assign egress_in  = '{gen: cur_gen_i, event_data: eev_i};
@@ -76,9 +79,15 @@ module mtn_stats_front
       .rd_valid_o(egress_head_valid),
       .rd_data_o (egress_head),
       .rd_ready_i(egress_pop),
-      .count_o   ()
+      .count_o   (egress_count)
   );
   /* verilator lint_on PINCONNECTEMPTY */
+
+  // EGRESS READY
+  // Ready falls with room for three events left, because the egress side
+  // registers its event once and a drop from the read engine twice, so two
+  // events started before the fall can still arrive.
+  assign eev_ready_o = (32'(egress_count) + EGRESS_SLACK <= FIFO_DEPTH);
 
   // MERGE
   // Events tagged before a snapshot started leave both FIFOs ahead of any
@@ -284,6 +293,7 @@ module mtn_stats_front
                     clk_i, rst_ni)
   `MTN_ASSERT_NEVER(a_copy_during_old_events, copy_valid_i && !drained_o, clk_i, rst_ni)
   `MTN_COVER(c_both_inputs, iev_valid_i && eev_valid_i, clk_i, rst_ni)
+  `MTN_COVER(c_egress_held, !eev_ready_o && eev_valid_i, clk_i, rst_ni)
   `MTN_COVER(c_old_and_new_heads, ingress_old && egress_head_valid && !egress_old, clk_i, rst_ni)
 
 endmodule

@@ -142,6 +142,7 @@ module mtn_switch_core
   logic       [N_LINE_PORTS-1:0]               tx_flush;
   logic       [N_LINE_PORTS-1:0]               tx_written_valid;
   logic       [N_LINE_PORTS-1:0][1:0][3:0]     tx_written;
+  logic       [N_LINE_PORTS-1:0][1:0][7:0]     tx_sent;
   logic       [N_LINE_PORTS-1:0]               txrec_valid;
   tx_record_t [N_LINE_PORTS-1:0]               txrec;
   logic       [N_LINE_PORTS-1:0]               txrec_ready;
@@ -243,6 +244,7 @@ module mtn_switch_core
       .tx_flush_o   (tx_flush[p]),
       .tx_written_valid_o(tx_written_valid[p]),
       .tx_written_o (tx_written[p]),
+      .tx_sent_o    (tx_sent[p]),
       .txrec_valid_o(txrec_valid[p]),
       .txrec_o      (txrec[p]),
       .txrec_ready_i(txrec_ready[p]),
@@ -323,6 +325,7 @@ module mtn_switch_core
   stat_event_t ingress_sev;
   logic        egress_sev_valid;
   stat_event_t egress_sev;
+  logic        egress_sev_ready;
   logic        rx_tsev_valid;
   ts_event_t   rx_tsev;
   logic        tx_tsev_valid;
@@ -441,6 +444,7 @@ module mtn_switch_core
     .tx_flush_i     (tx_flush),
     .tx_written_valid_i(tx_written_valid),
     .tx_written_i   (tx_written),
+    .tx_sent_i      (tx_sent),
     .txrec_valid_i  (txrec_valid),
     .txrec_i        (txrec),
     .txrec_ready_o  (txrec_ready),
@@ -459,6 +463,7 @@ module mtn_switch_core
     .host_ready_i   (lane_ready[HOST_LANE]),
     .sev_valid_o    (egress_sev_valid),
     .sev_o          (egress_sev),
+    .sev_ready_i    (egress_sev_ready),
     .tsev_valid_o   (tx_tsev_valid),
     .tsev_o         (tx_tsev),
     .tbl_req_i      (tbl_req[TBL_UNIT_EGR]),
@@ -502,6 +507,7 @@ module mtn_switch_core
     .iev_i         (ingress_sev),
     .eev_valid_i   (egress_sev_valid),
     .eev_i         (egress_sev),
+    .eev_ready_o   (egress_sev_ready),
     .tbl_req_i     (tbl_req[TBL_UNIT_STATS]),
     .tbl_rsp_o     (tbl_rsp[TBL_UNIT_STATS]),
     .reg_req_i     (unit_req[REGION_STATS]),

@@ -1,0 +1,297 @@
+// Position of a gate list at a stepped time, prepared during the step lead.
+
+`include "mtn_assert.svh"
+
+module mtn_gate_step #(
+    parameter  int unsigned N_GATES  = 8,
+    parameter  int unsigned EXTRA_W  = 2,
+    parameter  int unsigned DEPTH    = 256,
+    localparam int unsigned INDEX_W  = $clog2(DEPTH),
+    localparam int unsigned LENGTH_W = $clog2(DEPTH + 1)
+) (
+    input  logic                                                clk_i,
+    // The assertion macros sample the reset in their disable condition.
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                                                rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    // Only the pending step, its time, the epoch and the step point are used.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  mtn_pkg::time_bcast_t                                time_bcast_i,
+    input  mtn_gate_pkg::gate_clock_t                           clock_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                                enable_i,
+    input  logic                                                init_done_i,
+    input  logic                                                running_i,
+    input  logic                                                oper_slot_i,
+    input  logic                                                change_known_i,
+    input  mtn_gate_pkg::gate_time_t                            change_time_i,
+    // lists in the two slots
+    input  mtn_gate_pkg::gate_time_t [         1:0]             slot_origin_i,
+    input  logic                     [         1:0][      31:0] slot_cycle_i,
+    input  logic                     [         1:0][      31:0] slot_extension_i,
+    input  logic                     [         1:0][LENGTH_W-1:0] slot_inside_i,
+    input  logic                     [         1:0]             slot_wrap_i,
+    // modulo unit
+    output logic                                                divide_o,
+    output mtn_gate_pkg::gate_time_t                            span_o,
+    input  logic                                                modulo_busy_i,
+    input  logic                                                modulo_done_i,
+    input  logic                     [        31:0]             modulo_remainder_i,
+    // bank reads of the search
+    output logic                                                read_valid_o,
+    output logic                     [   INDEX_W-1:0]           read_index_o,
+    input  logic                     [        31:0]             read_offset_i,
+    input  logic                     [   N_GATES-1:0]           read_gates_i,
+    input  logic                     [   EXTRA_W-1:0]           read_extra_i,
+    input  logic                                                read_explicit_i,
+    input  logic                                                read_level_i,
+    // position for the timeline
+    input  logic                                                step_taken_i,
+    output logic                                                step_busy_o,
+    output logic                                                step_armed_o,
+    output logic                     [mtn_pkg::EPOCH_W-1:0]     step_epoch_o,
+    output logic                                                step_slot_o,
+    output mtn_gate_pkg::gate_time_t                            step_start_o,
+    output logic                     [   INDEX_W-1:0]           step_index_o,
+    output logic                     [   N_GATES-1:0]           step_gates_o,
+    output logic                     [   EXTRA_W-1:0]           step_extra_o,
+    output logic                                                step_level_o
+);
+
+  import mtn_gate_pkg::*;
+
+  // STEP PREPARATION
+  // While a step is pending the position at the stepped time is found from
+  // the origin and cycle of the list in force then, and the first entry is
+  // fetched, so the timeline can take it at the step edge.
+  typedef enum logic [4:0] {
+    STEP_IDLE,
+    STEP_POINT,
+    STEP_NORMAL,
+    STEP_CHOOSE,
+    STEP_ORDER,
+    STEP_SPAN,
+    STEP_BORROW,
+    STEP_DIVIDE,
+    STEP_WAIT,
+    STEP_BACK,
+    STEP_BACK_SECONDS,
+    STEP_BACK_APPLY,
+    STEP_REACH,
+    STEP_REACH_CARRY,
+    STEP_EXTEND,
+    STEP_EXTEND_SECONDS,
+    STEP_EXTEND_APPLY,
+    STEP_SEARCH,
+    STEP_COMPARE,
+    STEP_FETCH,
+    STEP_LOAD,
+    STEP_ARMED
+  } step_e;
+
+  logic       [mtn_pkg::EPOCH_W-1:0] step_epoch_q;
+  logic                              step_slot_q;
+  gate_time_t                        step_start_q;
+  logic       [         INDEX_W-1:0] step_low_q;
+  logic       [         N_GATES-1:0] step_gates_q;
+  logic       [         EXTRA_W-1:0] step_extra_q;
+  logic                              step_level_q;
+
+
+  step_e                    step_q;
+  logic                     step_seen_q;
+  gate_time_t               step_origin_q;
+  logic                     step_negative_q;
+  logic                     step_new_q;
+  time_diff_t               step_diff_q;
+  gate_time_t               step_span_q;
+  time_sum_t                step_reach_sum_q;
+  gate_time_t               step_reach_q;  // cycle start plus the old extension
+  logic                     step_swallowed_q;  // the cycle at the start does not exist
+  logic       [       35:0] step_back_diff_q;
+  logic       [        3:0] step_back_seconds_q;
+  logic       [  SEC_W-5:0] step_prev_q;  // upper seconds less one, for back_apply
+  logic       [       31:0] step_phase_q;
+  logic       [       32:0] step_key_q;
+  logic       [INDEX_W-1:0] step_high_q;
+  logic       [INDEX_W-1:0] step_mid_q;
+
+  assign step_busy_o = (step_q != STEP_IDLE);
+  assign step_armed_o = (step_q == STEP_ARMED);
+  assign read_valid_o = (step_q == STEP_SEARCH && step_low_q != step_high_q) || (step_q == STEP_FETCH);
+  assign read_index_o = (step_q == STEP_FETCH) ? step_low_q :
+      INDEX_W'((32'(step_low_q) + 32'(step_high_q) + 1) >> 1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_q              <= STEP_IDLE;
+      step_seen_q         <= 1'b0;
+      step_epoch_q        <= '0;
+      step_origin_q       <= '0;
+      step_negative_q     <= 1'b0;
+      step_new_q          <= 1'b0;
+      step_diff_q         <= '0;
+      step_span_q         <= '0;
+      step_reach_sum_q    <= '0;
+      step_reach_q        <= '0;
+      step_swallowed_q    <= 1'b0;
+      step_back_diff_q    <= '0;
+      step_back_seconds_q <= '0;
+      step_prev_q         <= '0;
+      step_phase_q        <= '0;
+      step_key_q          <= '0;
+      step_low_q          <= '0;
+      step_high_q         <= '0;
+      step_mid_q          <= '0;
+      step_slot_q         <= 1'b0;
+      step_start_q        <= '0;
+      step_gates_q        <= '0;
+      step_extra_q        <= '0;
+      step_level_q        <= 1'b0;
+    end else begin
+      if (!time_bcast_i.step_pending) step_seen_q <= 1'b0;
+      unique case (step_q)
+        STEP_IDLE: begin
+          if (enable_i && init_done_i && time_bcast_i.step_pending && !step_seen_q) begin
+            step_seen_q  <= 1'b1;
+            step_epoch_q <= time_bcast_i.now.epoch;
+            step_q       <= STEP_POINT;
+          end
+        end
+
+        // The shared step point is ready two cycles after the step is seen.
+        STEP_POINT:  step_q <= STEP_NORMAL;
+        STEP_NORMAL: step_q <= STEP_CHOOSE;
+
+        // list in force and distance from its origin
+        STEP_CHOOSE: begin
+          logic use_new;
+          // A change due before the step is in force by then.
+          use_new = change_known_i &&
+              (time_ge(clock_i.step_point, change_time_i) || time_ge(
+               '{sec: time_bcast_i.step_at_sec, ns: time_bcast_i.step_at_ns}, change_time_i));
+          step_origin_q <= use_new ? change_time_i : slot_origin_i[oper_slot_i];
+          step_new_q <= use_new;
+          step_prev_q <= (SEC_W - 4)'(add_wide(ADD_W'(clock_i.step_point.sec[SEC_W-1:4]), '1, 1'b0));
+          step_slot_q <= use_new ? !oper_slot_i : oper_slot_i;
+          step_q <= (use_new || running_i) ? STEP_ORDER : STEP_IDLE;
+        end
+        STEP_ORDER: begin
+          step_negative_q <= !time_ge(clock_i.step_point, step_origin_q);
+          step_q <= STEP_SPAN;
+        end
+        STEP_SPAN: begin
+          step_diff_q <= step_negative_q ? time_diff(step_origin_q, clock_i.step_point) :
+                                           time_diff(clock_i.step_point, step_origin_q);
+          step_q <= STEP_BORROW;
+        end
+        STEP_BORROW: begin
+          step_span_q <= time_borrow(step_diff_q);
+          step_q <= STEP_DIVIDE;
+        end
+        STEP_DIVIDE: begin
+          if (!modulo_busy_i) step_q <= STEP_WAIT;
+        end
+        STEP_WAIT: begin
+          if (modulo_done_i) begin
+            step_phase_q <= (!step_negative_q || modulo_remainder_i == '0) ? modulo_remainder_i :
+                32'(sub_wide(ADD_W'(slot_cycle_i[step_slot_q]), ADD_W'(modulo_remainder_i)));
+            step_q <= STEP_BACK;
+          end
+        end
+
+        // cycle start at or before the point
+        STEP_BACK: begin
+          step_back_diff_q <= back_diff(clock_i.step_point.ns, {1'b0, step_phase_q});
+          step_key_q       <= {1'b0, step_phase_q};
+          step_q           <= STEP_BACK_SECONDS;
+        end
+        STEP_BACK_SECONDS: begin
+          step_back_seconds_q <= back_seconds(step_back_diff_q);
+          step_q              <= STEP_BACK_APPLY;
+        end
+        STEP_BACK_APPLY: begin
+          step_start_q <= back_apply(clock_i.step_point.sec, step_back_diff_q, step_back_seconds_q,
+                                     step_prev_q);
+          step_q       <= STEP_REACH;
+        end
+        STEP_REACH: begin
+          step_reach_sum_q <= time_sum(step_start_q, 33'(slot_extension_i[step_slot_q]));
+          step_prev_q      <= (SEC_W - 4)'(add_wide(ADD_W'(step_start_q.sec[SEC_W-1:4]), '1, 1'b0));
+          step_back_diff_q <= back_diff(step_start_q.ns, 33'(slot_cycle_i[step_slot_q]));
+          step_q           <= STEP_REACH_CARRY;
+        end
+        STEP_REACH_CARRY: begin
+          step_reach_q <= time_carry(step_reach_sum_q);
+          step_q       <= STEP_EXTEND;
+        end
+
+        // A cycle swallowed by the extension of the one before it
+        STEP_EXTEND: begin
+          step_swallowed_q <= !step_new_q && change_known_i && time_ge(step_reach_q, change_time_i);
+          step_back_seconds_q <= back_seconds(step_back_diff_q);
+          step_q <= STEP_EXTEND_SECONDS;
+        end
+        STEP_EXTEND_SECONDS: begin
+          if (step_swallowed_q) begin
+            step_key_q <= 33'(add_wide(ADD_W'(step_key_q), ADD_W'(slot_cycle_i[step_slot_q]), 1'b0));
+          end
+          step_q <= STEP_EXTEND_APPLY;
+        end
+        STEP_EXTEND_APPLY: begin
+          if (step_swallowed_q) begin
+            step_start_q <= back_apply(step_start_q.sec, step_back_diff_q, step_back_seconds_q,
+                                       step_prev_q);
+          end
+          step_low_q  <= '0;
+          step_high_q <= INDEX_W'(slot_inside_i[step_slot_q] - 1'b1);
+          step_q      <= STEP_SEARCH;
+        end
+
+        // entry at the point
+        STEP_SEARCH: begin
+          step_mid_q <= read_index_o;
+          step_q <= (step_low_q == step_high_q) ? STEP_FETCH : STEP_COMPARE;
+        end
+        STEP_COMPARE: begin
+          if (33'(read_offset_i) <= step_key_q) begin
+            step_low_q <= step_mid_q;
+          end else begin
+            step_high_q <= step_mid_q - 1'b1;
+          end
+          step_q <= STEP_SEARCH;
+        end
+        STEP_FETCH: step_q <= STEP_LOAD;
+        STEP_LOAD: begin
+          step_gates_q <= read_gates_i;
+          step_extra_q <= read_extra_i;
+          step_level_q <= read_explicit_i ?
+              read_level_i : slot_wrap_i[step_slot_q];
+          step_q <= STEP_ARMED;
+        end
+        STEP_ARMED: begin
+          if (step_taken_i) step_q <= STEP_IDLE;
+        end
+        default: step_q <= STEP_IDLE;
+      endcase
+      if (!enable_i) step_q <= STEP_IDLE;
+    end
+  end
+
+  assign divide_o     = (step_q == STEP_DIVIDE);
+  assign span_o       = step_span_q;
+  assign step_epoch_o = step_epoch_q;
+  assign step_slot_o  = step_slot_q;
+  assign step_start_o = step_start_q;
+  assign step_index_o = step_low_q;
+  assign step_gates_o = step_gates_q;
+  assign step_extra_o = step_extra_q;
+  assign step_level_o = step_level_q;
+
+  // CHECKS
+  `MTN_ASSERT_NEVER(SearchPastList,
+                    read_valid_o && (32'(read_index_o) >= 32'(slot_inside_i[step_slot_q])), clk_i,
+                    rst_ni)
+  `MTN_COVER(StepSwallowedCycle, (step_q == STEP_EXTEND_APPLY) && step_swallowed_q, clk_i, rst_ni)
+
+endmodule
