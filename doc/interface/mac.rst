@@ -88,10 +88,14 @@ Ports
      - core
      - records written into the record FIFO per lane since the last
        ``tx_flush_o``, modulo 16 (see Records written)
+   * - ``tx_sent_o[1:0][7:0]``
+     - core
+     - per lane, the sent bit of each of the last eight records written
+       (bit 0 the last one, see Records written)
    * - ``tx_written_valid_o``
      - core
-     - ``tx_written_o`` is known, high from the second clock edge after a
-       core reset ends
+     - ``tx_written_o`` and ``tx_sent_o`` are known, high from the second
+       clock edge after a core reset ends
    * - ``rx_clk_i``, ``rx_rst_ni``
      - rx
      - receive clock from the PHY and its synchronized reset
@@ -182,7 +186,7 @@ own class.
    * - under 64 bytes with FCS
      - ``RX_RUNTS``
      - no
-   * - over ``MAX_LENGTH`` bytes with FCS, or over 2,004
+   * - over ``MAX_LENGTH`` bytes with FCS
      - ``RX_OVERSIZE``
      - cut at the limit, with ``eop_error``
    * - FCS wrong
@@ -191,6 +195,15 @@ own class.
    * - none of the above
      - ``RX_FRAMES`` and ``RX_OCTETS``
      - yes, unless it is a PAUSE frame
+
+An oversize frame is cut: the rx lane gets none of the words that start
+past ``MAX_LENGTH`` bytes and never more than 128 words (2,048 bytes), the
+last word it gets has ``eop_error`` set, and the rest of the frame on the
+wire is dropped up to its end. The cut and the count are the same on GMII
+and XGMII and for any length, 9,000-byte jumbo frames included. Since the
+register cannot exceed 2,048, the store never sees a frame of more than 32
+cells. A preemptable frame is cut the same way at ``MAX_LENGTH`` - 4 data
+bytes (see below).
 
 Outside frames, a GMII false carrier (``rx_er`` high with 0x0E while
 ``rx_dv`` is low) and an XGMII column with an unknown control character
@@ -312,7 +325,7 @@ never reaches rx lane 1 as a good frame.
    * - symbol error in a fragment (as for express frames)
      - the fragment end
      - assembly error
-   * - more data bytes than ``MAX_LENGTH`` - 4, or more than 2,000
+   * - more data bytes than ``MAX_LENGTH`` - 4
      - the byte that passes the limit
      - assembly error, the rest of the fragment is ignored
 
@@ -457,6 +470,14 @@ per lane, and shows the count in the core domain.
   ``tx_flush_o`` pulse, modulo 16, from a flop. It is zero in the cycle
   after a pulse. In the pulse cycle it holds the records written since the
   previous pulse, which is the value egress takes.
+- Beside the count, each lane keeps the sent bit of its last eight records
+  in an eight-entry ring, written at the entry that the low three bits of
+  the count select, so one write changes one bit of the ring and one bit of
+  the count. The ring crosses through a two-flop synchronizer beside the
+  count. ``tx_sent_o[x][k]`` is the sent bit of the record written k
+  records before the last one, rotated in the core domain from the
+  synchronized count and registered like ``tx_written_o``. A lost record
+  of a copy that was late, or that the MAC discarded, thus reads 0.
 
 No record is written from the moment the tx reset is asserted until the
 core has written new words after the flush, because the MAC is reset and
@@ -464,7 +485,11 @@ then waits for both lanes to flush. The count has thus been still for many
 core cycles when ``tx_flush_o`` pulses, and an assertion checks that it
 does not change in that cycle. Egress subtracts the records it has taken,
 and a lane never has more than 8 copies between selection and record, so
-the lost records are exact modulo 16.
+the lost records are exact modulo 16 and their sent bits are all within
+the ring. A tx reset that lands on the clock edge of a write leaves the
+ring bit and the count each before or after that record. When the count
+takes the record and the bit does not, the record reads with the sent bit
+of the record eight before it.
 
 MAC merge transmit
 ------------------
@@ -683,6 +708,16 @@ carries the destination above, ``SOURCE_MAC`` as source, EtherType 0x8808,
 opcode 0x0001 and the quanta, padded with zeros to 60 bytes, and it returns
 no tx record. A newer request replaces one not yet sent.
 
+An XOFF starts at the tx clock edge that puts its first preamble byte on
+GMII (``tx_en`` rises) or the column holding its start character on XGMII,
+and the refresh counts from that edge. With MAC merge active, a PAUSE frame
+can wait behind a preemptable fragment or another packet on the wire after
+the MAC has taken it, and that wait does not shorten the next interval.
+
+A PAUSE frame that a core reset drops before it starts is requested again,
+unless a newer request is waiting. The reset also clears ``PAUSE_TX``, which
+withdraws the request once the setting reaches the tx clock domain.
+
 Link faults (XGMII)
 -------------------
 
@@ -741,8 +776,8 @@ change nothing. A read of ``COUNTER_CLEAR`` returns zero.
      - ``MAX_LENGTH``
      - RW
      - 1522
-     - bits 13:0, longest good frame in bytes with FCS; values above 2,004
-       act as 2,004
+     - bits 13:0, longest good frame in bytes with FCS. A write above
+       2,048 sets 2,048, which is what reads back
    * - 0x008
      - ``PAUSE_QUANTA``
      - RW
@@ -979,6 +1014,13 @@ above. Both run on three seeds from a random register state of
    * - bad FCS, ``rx_er`` or error character, runts, oversize, bad SFD,
        false carrier, idle error character, XGMII start on lane 2
      - delivery and ``eop_error`` per the table, every counter
+   * - ``MAX_LENGTH`` writes of 9,000, 0x10100, 2,047 and 2,048, then with
+       2,048 a frame of exactly 2,048 bytes with FCS, frames of 2,049 to
+       2,057 bytes, 9,000 and 9,600-byte frames and a short frame after
+       them, and with 1,000 a 9,000-byte frame
+     - read back 2,048, 2,048, 2,047, the limit frame delivered good, every
+       longer one cut with ``eop_error`` within 128 words (63 words with
+       1,000), ``RX_OVERSIZE``, the next frame good
    * - 40 minimum frames and 20 of 60 to 1,518 bytes back to back at the
        minimum gap (5 bytes before alignment on XGMII), core reading at random
      - every frame delivered with its data and timestamp
@@ -1065,6 +1107,33 @@ lane, and the merge counters at the end.
    * - tx reset while a held frame waits between fragments
      - the next frames are whole, the frame number restarts at 0
 
+``dv/mac/tb_mac_merge_reset_gmii``, ``dv/mac/tb_mac_merge_reset_xgmii``,
+``dv/mac/tb_mac_xoff_preempt_gmii`` and ``dv/mac/tb_mac_xoff_preempt_xgmii``
+run the same testbench on three seeds each, with only the cases below.
+
+.. list-table:: MAC merge reset cases
+   :header-rows: 1
+
+   * - Case
+     - Checked
+   * - underrun in the first fragment of a preemptable frame, no express
+       frame queued
+     - one SMD-S packet ending with an error, a record with sent and late
+       clear on the preemptable lane, one underrun counted, the rest of the
+       copy dropped, the next frame whole behind the next frame number
+   * - core reset while a held preemptable frame waits between fragments,
+       the hold released during the reset, a read in the first cycle after
+       the reset
+     - the read answered with the reset value, no packet before the core is
+       ready, no continuation and no record for the frame given up, the next
+       SMD-S one frame number on, counters and merge counters from zero
+   * - XOFF refresh while preemptable frames are cut by express frames at
+       random times, buffer use held above ``XOFF_THRESHOLD`` for three and a
+       half refresh periods
+     - XOFF and XON content, every XOFF starting at least half of
+       ``PAUSE_QUANTA`` after the previous one and before the partner's PAUSE
+       time runs out, every frame and record, the counters
+
 ``dv/mac/tb_ts_fifo`` covers the host timestamp FIFO.
 
 ``dv/mac/tb_tx_written_gmii`` and ``dv/mac/tb_tx_written_xgmii`` check the
@@ -1087,6 +1156,14 @@ seen every byte and a good FCS.
        is sent (from its record before the flush, with the lost-record
        marks after it), every other copy is a port-reset drop, the
        tracker's sent and drop counters
+   * - every eighth round, express copies between copies that are not
+       made late by a latest start in another epoch, all records held, the
+       reset after every copy has been through the MAC
+     - the late copies are port-reset drops, the count includes their
+       records
+   * - at every flush
+     - each known bit of ``tx_sent_o`` against the outcomes of the records
+       written, in lane order
    * - core reset with records in the FIFO, in the middle of the rounds
      - ``tx_written_valid_o`` low in the first cycle after the reset, count
        zero at the flush that follows, and exact counts in the next rounds

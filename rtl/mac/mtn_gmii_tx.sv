@@ -34,7 +34,8 @@ module mtn_gmii_tx
     output logic                      done_valid_o,
     output tx_done_t                  done_o,
     output logic                      done_late_o,
-    output logic                      fragment_o          // continuation mPacket started
+    output logic                      fragment_o,         // continuation mPacket started
+    output logic                      internal_start_o    // internal frame starts on the wire
 );
 
   localparam logic [7:0] PREAMBLE = 8'h55;
@@ -168,8 +169,14 @@ module mtn_gmii_tx
         && (start_stream ? late[1] : late[0]);
   end
 
-  assign verify_taken_o = starting && (start_kind == KIND_VERIFY);
+  assign verify_taken_o  = starting && (start_kind == KIND_VERIFY);
   assign respond_taken_o = starting && (start_kind == KIND_RESPOND);
+
+  // PAUSE frames are the only internal express frames
+  logic internal_starting;
+
+  assign internal_starting = starting && !start_late && !start_stream
+      && (start_kind == KIND_EXPRESS) && word_q[0].internal;
 
   // A fragment may end after this byte when it holds the minimum and what is
   // left still makes a final fragment of 64 bytes with its FCS.
@@ -218,11 +225,13 @@ module mtn_gmii_tx
       done_o           <= '0;
       done_late_o      <= 1'b0;
       fragment_o       <= 1'b0;
+      internal_start_o <= 1'b0;
     end else begin
-      done_valid_o <= 1'b0;
-      done_late_o  <= 1'b0;
-      fragment_o   <= 1'b0;
-      stamp_q      <= 1'b0;
+      done_valid_o     <= 1'b0;
+      done_late_o      <= 1'b0;
+      fragment_o       <= 1'b0;
+      internal_start_o <= internal_starting;
+      stamp_q          <= 1'b0;
       if (stamp_q) begin
         ts_q[stream_q] <= ts_of(time_i);
       end

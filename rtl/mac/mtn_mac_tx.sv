@@ -60,6 +60,7 @@ module mtn_mac_tx
   logic        pause_request;
   logic [15:0] pause_quanta;
   logic        pause_taken;
+  logic        pause_started;
 
   mtn_pause #(
       .CYCLES_PER_QUANTUM(CYCLES_PER_QUANTUM)
@@ -74,7 +75,9 @@ module mtn_mac_tx
       .hold_o           (pause_hold),
       .request_o        (pause_request),
       .request_quanta_o (pause_quanta),
-      .request_taken_i  (pause_taken)
+      .request_taken_i  (pause_taken),
+      .request_started_i(pause_started),
+      .flush_i          (!core_alive_i)
   );
 
   assign paused_o = pause_hold;
@@ -296,7 +299,8 @@ module mtn_mac_tx
         .done_valid_o     (done_valid),
         .done_o           (done),
         .done_late_o      (done_late),
-        .fragment_o       (fragment)
+        .fragment_o       (fragment),
+        .internal_start_o (pause_started)
     );
     assign gmii_txd_o   = '0;
     assign gmii_tx_en_o = 1'b0;
@@ -326,7 +330,8 @@ module mtn_mac_tx
         .done_valid_o     (done_valid),
         .done_o           (done),
         .done_late_o      (done_late),
-        .fragment_o       (fragment)
+        .fragment_o       (fragment),
+        .internal_start_o (pause_started)
     );
     assign xgmii_txd_o = {8{8'h07}};
     assign xgmii_txc_o = 8'hFF;

@@ -35,7 +35,8 @@ module mtn_xgmii_tx
     output logic                      done_valid_o,
     output tx_done_t                  done_o,
     output logic                      done_late_o,
-    output logic                      fragment_o          // continuation mPacket started
+    output logic                      fragment_o,         // continuation mPacket started
+    output logic                      internal_start_o    // internal frame starts on the wire
 );
 
   localparam logic [7:0] IDLE_CHAR = 8'h07;
@@ -209,6 +210,12 @@ module mtn_xgmii_tx
   assign launch          = starting && !start_late;
   assign verify_taken_o  = starting && (start_kind == KIND_VERIFY);
   assign respond_taken_o = starting && (start_kind == KIND_RESPOND);
+
+  // PAUSE frames are the only internal express frames
+  logic internal_starting;
+
+  assign internal_starting = launch && !start_stream && (start_kind == KIND_EXPRESS)
+      && word_q[0].internal;
 
   // A fragment may end after a full beat when it holds the minimum and what
   // is left still makes a final fragment of 64 bytes with its FCS.
@@ -402,15 +409,17 @@ module mtn_xgmii_tx
       done_o           <= '0;
       done_late_o      <= 1'b0;
       fragment_o       <= 1'b0;
+      internal_start_o <= 1'b0;
     end else begin
-      done_valid_o    <= 1'b0;
-      done_late_o     <= 1'b0;
-      fragment_o      <= 1'b0;
-      stamp_q         <= 1'b0;
-      txd_q           <= out_data;
-      txc_q           <= out_control;
-      upper_data_q    <= column_data[63:32];
-      upper_control_q <= column_control[7:4];
+      done_valid_o     <= 1'b0;
+      done_late_o      <= 1'b0;
+      fragment_o       <= 1'b0;
+      internal_start_o <= internal_starting;
+      stamp_q          <= 1'b0;
+      txd_q            <= out_data;
+      txc_q            <= out_control;
+      upper_data_q     <= column_data[63:32];
+      upper_control_q  <= column_control[7:4];
       if (stamp_q) begin
         ts_q[stream_q] <= ts_of(time_i);
       end
