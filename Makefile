@@ -6,43 +6,81 @@ VARIANTS := cell_switch drive_bridge
 
 include tools/tools.mk
 
-.PHONY: all ci lint test perf elab formal mutants model synth clean
+.PHONY: all ci lint test test-points perf perf-short elab formal mutants model synth clean
 all: lint test elab
 
-# The CI entry point
-ci: lint test elab perf formal mutants
+# The CI entry point, with one make job a core. The jobs that fan out on
+# their own (mutants) and the long runs come first, so that the short unit
+# tests fill the cores at the end. Mutants run beside the make jobs, so their
+# own job count is a share of the cores. Coverage is left out until its
+# top-level runs pass under Verilator, and the test plan's cover points are
+# checked in the simulator's logs instead (test-points).
+CORES := $(shell nproc)
+ci: MUTANT_JOBS = $(shell echo $$(( $(CORES) / 4 > 1 ? $(CORES) / 4 : 1 )))
+ci: lint mutants perf-short test test-points formal elab
 
 # TESTS
 # Every dv/<area>/tb_<name>.f is one self-checking test with top tb_<name>.
-# A test may set SEEDS_tb_<name> and DUT_tb_<name> (the module that starts
-# from a random state). A run passes when the simulator exits 0 and the log
-# holds the testbench's own "PASS tb_<name>" line.
-ALL_LISTS := $(sort $(wildcard dv/*/tb_*.f))
-PERF_LISTS := $(foreach f,$(ALL_LISTS),$(if $(findstring /tb_perf_,$(f)),$(f)))
-TEST_LISTS := $(filter-out $(PERF_LISTS),$(ALL_LISTS))
-TEST_NAMES := $(basename $(notdir $(TEST_LISTS)))
-PERF_NAMES := $(basename $(notdir $(PERF_LISTS)))
+# Tests that share a harness are named in HARNESS_TESTS by their tests.mk,
+# with HARNESS_<test> := dv/<area>/<top>. They are built from <top>.f and the
+# run picks the test by +TEST=<test>.
+# A test may set SEEDS_<test> and DUT_<test> (the module that starts from a
+# random state). A run passes when the simulator exits 0 and the log holds
+# the testbench's own "PASS <test>" line.
 SEEDS ?= 1 2
 seeds_of = $(or $(SEEDS_$(1)),$(SEEDS))
-list_of = $(filter %/$(1).f,$(ALL_LISTS))
+HARNESS_TESTS :=
 
 -include dv/*/tests.mk
 
+HARNESS_LISTS := $(sort $(foreach t,$(HARNESS_TESTS),$(HARNESS_$(t)).f))
+OWN_LISTS := $(filter-out $(HARNESS_LISTS) $(patsubst %,\%/%.f,$(HARNESS_TESTS)), \
+  $(sort $(wildcard dv/*/tb_*.f)))
+ALL_NAMES := $(sort $(basename $(notdir $(OWN_LISTS))) $(HARNESS_TESTS))
+PERF_NAMES := $(filter tb_perf_%,$(ALL_NAMES))
+TEST_NAMES := $(filter-out $(PERF_NAMES),$(ALL_NAMES))
+
+# $(call list_of,TEST), $(call top_of,TEST), $(call args_of,TEST): the file
+# list, the top module and the plusargs that select TEST
+list_of = $(if $(HARNESS_$(1)),$(HARNESS_$(1)).f,$(filter %/$(1).f,$(OWN_LISTS)))
+top_of = $(if $(HARNESS_$(1)),$(notdir $(HARNESS_$(1))),$(1))
+args_of = $(if $(HARNESS_$(1)),+TEST=$(1))
+
+# The whole-switch runs are the longest, so they are started first, those
+# of LONG_TESTS in its order
+LONG_NAMES := $(filter $(TEST_NAMES),$(LONG_TESTS)) \
+  $(filter-out $(LONG_TESTS),$(filter $(TOP_TESTS) tb_bridge_ring,$(TEST_NAMES)))
 runs_of = $(foreach t,$(1),$(foreach s,$(call seeds_of,$(t)),$(BUILD)/test/$(t).$(s).log))
-TEST_RUNS := $(call runs_of,$(TEST_NAMES))
+TEST_RUNS := $(call runs_of,$(LONG_NAMES) $(filter-out $(LONG_NAMES),$(TEST_NAMES)))
 PERF_RUNS := $(call runs_of,$(PERF_NAMES))
 
 test: $(TEST_RUNS)
 	@dv/scripts/summarize_tests $(BUILD)/test $(TEST_RUNS)
 
-# The full-size line-rate and latency runs (tb_perf_*) take minutes each.
+# PERFORMANCE
+# perf runs the full-size line-rate and latency runs (tb_perf_*), whose
+# figures are the measured results; they take up to hours and stay outside
+# CI. perf-short runs the same tests with the frame counts divided by
+# PERF_SHORT_DIVIDE, which still checks zero loss and every assertion, but its
+# figures are not results.
+PERF_SHORT_DIVIDE ?= 20
+PERF_ORDER := $(filter $(PERF_NAMES),$(LONG_TESTS)) $(filter-out $(LONG_TESTS),$(PERF_NAMES))
+PERF_SHORT_RUNS := $(foreach t,$(PERF_ORDER),$(foreach s,$(call seeds_of,$(t)),$(BUILD)/perf-short/$(t).$(s).log))
+
 perf: $(PERF_RUNS)
 	@dv/scripts/summarize_tests $(BUILD)/test $(PERF_RUNS)
 
+perf-short: $(PERF_SHORT_RUNS)
+	@dv/scripts/summarize_tests --tag short $(BUILD)/perf-short $(PERF_SHORT_RUNS)
+
 $(BUILD)/test/%.log: FORCE
 	@mkdir -p $(dir $@) build/dv
-	@name=$(basename $*); seed=$(subst .,,$(suffix $*)); \
-	  $(call sim_run,$(call list_of,$(basename $*)),$(basename $*),$(subst .,,$(suffix $*)),$@,$(DUT_$(basename $*))); \
+	@$(call sim_run,$(call list_of,$(basename $*)),$(call top_of,$(basename $*)),$(subst .,,$(suffix $*)),$@,$(DUT_$(basename $*)),$(call args_of,$(basename $*))); \
+	  echo "exit $$?" >> $@
+
+$(BUILD)/perf-short/%.log: FORCE
+	@mkdir -p $(dir $@) build/dv
+	@$(call sim_run,$(call list_of,$(basename $*)),$(call top_of,$(basename $*)),$(subst .,,$(suffix $*)),$@,$(DUT_$(basename $*)),$(call args_of,$(basename $*)) +divide=$(PERF_SHORT_DIVIDE)); \
 	  echo "exit $$?" >> $@
 
 # test-<name>: one test on its seeds
@@ -53,16 +91,47 @@ test-%: FORCE
 # build-<name>: compile one test without running it
 build-%: FORCE
 	@mkdir -p $(BUILD)/test
-	@$(call sim_lint,$(call list_of,$*),$*) > $(BUILD)/test/$*.build.log 2>&1 \
+	@$(call sim_lint,$(call list_of,$*),$(call top_of,$*)) > $(BUILD)/test/$*.build.log 2>&1 \
 	  || { cat $(BUILD)/test/$*.build.log; exit 1; }
+
+# VERILATOR
+# The same harnesses built and run under Verilator, for line and branch
+# coverage. $(call verilator_build,TEST,OBJ_DIR,OPTIONS) builds the harness
+# that holds TEST, and $(call verilator_run,TEST,OBJ_DIR,SEED) runs TEST on
+# SEED. A harness is built once for all its tests.
+# Every variable starts at zero, because Verilator's random start also reaches
+# the testbench's own variables and fails tb_bridge_ring.
+VERILATOR_SIM_OPTIONS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  --x-assign unique --x-initial unique
+verilator_build = $(VERILATOR) $(VERILATOR_SIM_OPTIONS) $(3) --top-module $(call top_of,$(1)) \
+  -F $(call list_of,$(1)) --Mdir $(2)
+verilator_run = $(2)/V$(call top_of,$(1)) $(call args_of,$(1)) +verilator+seed+$(3) \
+  +verilator+rand+reset+0
+
+# vtest-<name>: one test on its seeds under Verilator, in $(BUILD)/verilator
+VERILATOR_DIR := $(BUILD)/verilator
+VERILATOR_JOBS ?= 2
+vtest-%: FORCE
+	@mkdir -p $(VERILATOR_DIR)/run build/dv
+	@$(call verilator_build,$*,$(VERILATOR_DIR)/$(call top_of,$*),--build-jobs $(VERILATOR_JOBS)) \
+	  > $(VERILATOR_DIR)/$(call top_of,$*).build.log 2>&1 \
+	  || { grep -m 20 -E "%Error|error:" $(VERILATOR_DIR)/$(call top_of,$*).build.log; exit 1; }
+	@for s in $(call seeds_of,$*); do \
+	  log=$(VERILATOR_DIR)/run/$*.$$s.log; \
+	  $(call verilator_run,$*,$(VERILATOR_DIR)/$(call top_of,$*),$$s) > $$log 2>&1; \
+	  status=$$?; grep -q "%Error" $$log && status=1; echo "exit $$status" >> $$log; \
+	done
+	@dv/scripts/summarize_tests $(VERILATOR_DIR)/run \
+	  $(foreach s,$(call seeds_of,$*),$(VERILATOR_DIR)/run/$*.$(s).log)
 
 # MUTANTS
 # Deliberate one-line test bugs from dv/mutants/mutants.tsv, each applied to a
 # copy of the project and run against its test. MUTANT_AREAS lists the units
 # whose mutants are in the CI run.
 MUTANT_AREAS ?=
+MUTANT_JOBS ?= 4
 mutants: FORCE
-	dv/mutants/run --jobs 4 $(MUTANT_AREAS)
+	dv/mutants/run --jobs $(MUTANT_JOBS) $(MUTANT_AREAS)
 
 # LINT
 # Verilator -Wall and slang on each shipped build. Waivers live in

@@ -1,79 +1,97 @@
 # COVERAGE
-# Every test but the top-level ones is built again under Verilator with line,
-# branch and RTL cover point counting and run on its own seeds. The counts are
-# merged for rtl/ and must reach the thresholds. The test plan's cover points
-# are checked in the logs of the top-level tests of the same make run.
+# Line and branch counts of the RTL under Verilator, over the top-level tests
+# of each variant. A harness is built once and each of its tests is picked at
+# run time, on the first of its seeds. The counts of a variant's runs are
+# merged over the files of its file list and must reach the threshold, and
+# the logs of the same runs must reach every cover point of the test plan.
 
 COVERAGE_DIR := $(BUILD)/coverage
-COVERAGE_JOBS ?= 3
+COVERAGE_JOBS ?= 4
 COVERAGE_THRESHOLD ?= 90
+COVERAGE_TIMEOUT ?= 1800
 
-# Random initial state replaces the simulator's per-module random start, so
-# every register without a reset value, testbench ones included, starts random.
-# The model is compiled without optimization, because compiling takes nearly
-# all of the target's time and the unit tests run short.
-COVERAGE_FLAGS := --binary --timing --assert --coverage-line --coverage-user \
-  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-  -MAKEFLAGS OPT_FAST=-O0
+# TESTS
+# The line-rate and latency runs (tb_perf_*) are left out, because they take
+# the longest.
+COVERAGE_TESTS_cell_switch = $(filter-out tb_perf_%,$(TOP_HARNESS_TESTS))
+COVERAGE_TESTS_drive_bridge := tb_bridge_ring tb_bridge_smoke tb_bridge_regs
+COVERAGE_VARIANTS := cell_switch drive_bridge
+COVERAGE_TESTS = $(foreach v,$(COVERAGE_VARIANTS),$(COVERAGE_TESTS_$(v)))
+
+coverage_seed = $(firstword $(call seeds_of,$(1)))
+coverage_runs = $(foreach t,$(COVERAGE_TESTS),$(t).$(call coverage_seed,$(t)))
+coverage_logs = $(foreach r,$(coverage_runs),$(COVERAGE_DIR)/run/$(r).log)
+coverage_test_of_top = $(firstword $(foreach t,$(COVERAGE_TESTS),$(if $(filter $(1),$(call top_of,$(t))),$(t))))
+
+# BUILD OPTIONS
+# The same options as the simulator's Verilator runs, with coverage. The model
+# is split into several files that this make's jobs compile side by side.
+# The model is compiled at -O0 (the runtime library at -O1), because the whole
+# switch is about 300 MB of C++ and -O1 compiles it several times slower.
+COVERAGE_GROUPS ?= 8
+COVERAGE_OPTIONS = $(filter-out --binary,$(VERILATOR_SIM_OPTIONS)) --cc --exe --main \
+  --coverage-line --coverage-user --output-groups $(COVERAGE_GROUPS)
+COVERAGE_MAKE_OPTIONS := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
 # The Verilator runtime is the same in every build, so a compiler cache, where
-# installed, saves compiling it again for each test.
+# installed, compiles it only once.
 COVERAGE_CACHE := $(if $(shell command -v ccache),OBJCACHE=ccache CCACHE_DIR=$(abspath $(COVERAGE_DIR))/ccache)
 
-# NOT BUILT
-# Each top-level test is a whole-switch build of several CPU-minutes, which
-# does not fit beside the line-rate runs, so they are left out. The model
-# tests compile no RTL.
-COVERAGE_NOT_BUILT = $(TOP_TESTS) tb_sched_model tb_mm_model_gmii tb_mm_model_xgmii
-
-COVERAGE_TESTS = $(filter-out $(COVERAGE_NOT_BUILT),$(TEST_NAMES))
-COVERAGE_DONE = $(foreach t,$(COVERAGE_TESTS),$(COVERAGE_DIR)/$(t)/done)
-COVERAGE_RUNS = $(foreach t,$(COVERAGE_TESTS),$(foreach s,$(call seeds_of,$(t)),$(COVERAGE_DIR)/run/$(t).$(s).log))
-
-.PHONY: coverage coverage-rtl coverage-points
-coverage: coverage-rtl coverage-points
-
-# The lists are expanded in the recipe, after every tests.mk has been read.
-coverage-rtl: FORCE
-	@rm -rf $(COVERAGE_DIR)/run $(COVERAGE_DIR)/merged.* $(COVERAGE_DIR)/missed.txt
-	@mkdir -p $(COVERAGE_DIR)/run
+.PHONY: coverage coverage-points
+coverage: FORCE
+	@rm -rf $(COVERAGE_DIR)/run $(COVERAGE_DIR)/merged.* $(COVERAGE_DIR)/missed.* $(COVERAGE_DIR)/runs.txt
+	@mkdir -p $(COVERAGE_DIR)/run build/dv
+	@$(foreach v,$(COVERAGE_VARIANTS),$(foreach t,$(COVERAGE_TESTS_$(v)), \
+	  echo "$(t).$(call coverage_seed,$(t)) $(v)" >> $(COVERAGE_DIR)/runs.txt;))
 	@start=$$(date +%s); status=0; \
-	  $(MAKE) --no-print-directory -k -j $(COVERAGE_JOBS) $(COVERAGE_DONE) || status=1; \
-	  dv/scripts/summarize_tests $(COVERAGE_DIR)/run $(COVERAGE_RUNS) || status=1; \
-	  dv/coverage/report --merge $(COVERAGE_DIR) --threshold $(COVERAGE_THRESHOLD) \
-	    --not-built "$(COVERAGE_NOT_BUILT)" || status=1; \
-	  echo "coverage: $$(( $$(date +%s) - start )) s"; \
+	  $(MAKE) --no-print-directory -k -j $(COVERAGE_JOBS) $(coverage_logs) || status=1; \
+	  dv/scripts/summarize_tests $(COVERAGE_DIR)/run $(coverage_logs) || status=1; \
+	  dv/coverage/report --dir $(COVERAGE_DIR) --runs $(COVERAGE_DIR)/runs.txt \
+	    --threshold $(COVERAGE_THRESHOLD) || status=1; \
+	  $(MAKE) --no-print-directory coverage-points || status=1; \
+	  echo "coverage: $$(( $$(date +%s) - start )) s with $(COVERAGE_JOBS) jobs"; \
 	  exit $$status
 
-# One Verilator build per test, from the repository root so that every source
-# path in the counts is relative to it, followed by its seeds. Its C++ compile
-# joins this make's job server, so COVERAGE_JOBS bounds the compilers as well.
-$(COVERAGE_DIR)/%/done: FORCE
+# BUILD
+# Verilator runs from the repository root, so that every source path in the
+# counts is relative to it. Its C++ is compiled by a sub-make that shares this
+# make's jobs.
+$(COVERAGE_DIR)/%/built: FORCE
 	@mkdir -p $(dir $@)
 	@rm -f $@
-	@$(COVERAGE_CACHE) $(VERILATOR) $(COVERAGE_FLAGS) --top-module $* -F $(call list_of,$*) \
+	@$(VERILATOR) $(COVERAGE_OPTIONS) --top-module $* -F $(call list_of,$(call coverage_test_of_top,$*)) \
 	  --Mdir $(dir $@)obj > $(dir $@)build.log 2>&1 \
-	  || { echo "coverage build of $* failed:"; grep -m 20 -E "%Error|error:" $(dir $@)build.log; exit 1; }
-	@$(MAKE) --no-print-directory $(foreach s,$(call seeds_of,$*),$(COVERAGE_DIR)/run/$*.$(s).log)
+	  || { echo "coverage build of $* failed:"; grep -m 20 -E "%Error" $(dir $@)build.log; exit 1; }
+	@$(MAKE) --no-print-directory -C $(dir $@)obj -f V$*.mk $(COVERAGE_MAKE_OPTIONS) $(COVERAGE_CACHE) \
+	  >> $(dir $@)build.log 2>&1 \
+	  || { echo "coverage build of $* failed:"; grep -m 20 -E "error" $(dir $@)build.log; exit 1; }
 	@touch $@
 
-# A run passes on exit 0 with the PASS line and no error message.
-$(COVERAGE_DIR)/run/%.log: FORCE
+# RUN
+# Every variable starts at zero. Verilator's random start reaches the
+# testbench's own variables as well, not the switch core alone as in the
+# simulator, and tb_bridge_ring fails under it. A run passes on exit 0 with
+# its PASS line and no error message, and one that the time-out stops fails.
+.SECONDEXPANSION:
+$(COVERAGE_DIR)/run/%.log: $(COVERAGE_DIR)/$$(call top_of,$$(basename $$*))/built FORCE
 	@mkdir -p $(dir $@)
-	@name=$(basename $*); seed=$(subst .,,$(suffix $*)); \
-	  $(COVERAGE_DIR)/$$name/obj/V$$name +verilator+seed+$$seed +verilator+rand+reset+2 \
-	    +verilator+coverage+file+$(COVERAGE_DIR)/run/$*.dat > $@ 2>&1; \
+	@timeout $(COVERAGE_TIMEOUT) \
+	  $(COVERAGE_DIR)/$(call top_of,$(basename $*))/obj/V$(call top_of,$(basename $*)) \
+	  $(call args_of,$(basename $*)) +verilator+seed+$(subst .,,$(suffix $*)) +verilator+rand+reset+0 \
+	  +verilator+coverage+file+$(COVERAGE_DIR)/run/$*.dat > $@ 2>&1; \
 	  status=$$?; \
 	  if grep -q "%Error" $@; then status=1; fi; \
 	  echo "exit $$status" >> $@
 
 # TEST PLAN COVER POINTS
-# The tests named in the list are prerequisites, so in one make run they are
-# the same runs as those of the test target. Their seeds are set by tests.mk
-# files read after this one, hence the second expansion.
+# Read from the logs of the coverage runs
 COVER_POINTS := dv/coverage/cover_points.tsv
 COVER_POINT_TESTS := $(shell awk -F'\t' 'NR > 1 && NF && !/^\#/ {print $$1}' $(COVER_POINTS) | sort -u)
 
-.SECONDEXPANSION:
-coverage-points: $$(call runs_of,$$(COVER_POINT_TESTS))
+coverage-points: FORCE
+	@dv/coverage/check_points $(COVER_POINTS) \
+	  $(foreach t,$(COVER_POINT_TESTS),$(COVERAGE_DIR)/run/$(t).$(call coverage_seed,$(t)).log)
+
+# The same points from the simulator's runs of the test target, all seeds
+test-points: $$(call runs_of,$$(COVER_POINT_TESTS))
 	@dv/coverage/check_points $(COVER_POINTS) $^

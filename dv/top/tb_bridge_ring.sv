@@ -29,7 +29,9 @@ module tb_bridge_ring;
 
   // RING WIRING
   // Link i joins port 1 of node i to port 0 of node i + 1, both ways, and
-  // carries the sender's transmit clock. A cut link carries idle.
+  // carries the sender's transmit clock. A cut link carries idle. A cut or a
+  // repair takes effect only while the sender is idle, so that every copy
+  // arrives whole or not at all and the statistics model stays exact.
   logic [N_NODES-1:0] tx_clk;
   logic [N_NODES-1:0][1:0] rx_clk;
   logic [N_NODES-1:0][1:0][7:0] txd;
@@ -44,15 +46,19 @@ module tb_bridge_ring;
     localparam int NEXT = (i + 1) % N_NODES;
     assign rx_clk[NEXT][0] = tx_clk[i];
     assign rx_clk[i][1] = tx_clk[NEXT];
+    bit east_cut = 1'b0;
+    bit west_cut = 1'b0;
     always @(negedge tx_clk[i]) begin
-      rxd[NEXT][0]   <= cut[i] ? 8'h00 : txd[i][1];
-      rx_dv[NEXT][0] <= cut[i] ? 1'b0 : tx_en[i][1];
-      rx_er[NEXT][0] <= cut[i] ? 1'b0 : tx_er[i][1];
+      if (!tx_en[i][1]) east_cut = cut[i];
+      rxd[NEXT][0]   <= east_cut ? 8'h00 : txd[i][1];
+      rx_dv[NEXT][0] <= east_cut ? 1'b0 : tx_en[i][1];
+      rx_er[NEXT][0] <= east_cut ? 1'b0 : tx_er[i][1];
     end
     always @(negedge tx_clk[NEXT]) begin
-      rxd[i][1]   <= cut[i] ? 8'h00 : txd[NEXT][0];
-      rx_dv[i][1] <= cut[i] ? 1'b0 : tx_en[NEXT][0];
-      rx_er[i][1] <= cut[i] ? 1'b0 : tx_er[NEXT][0];
+      if (!tx_en[NEXT][0]) west_cut = cut[i];
+      rxd[i][1]   <= west_cut ? 8'h00 : txd[NEXT][0];
+      rx_dv[i][1] <= west_cut ? 1'b0 : tx_en[NEXT][0];
+      rx_er[i][1] <= west_cut ? 1'b0 : tx_er[NEXT][0];
     end
   end
 
@@ -334,6 +340,193 @@ module tb_bridge_ring;
     end
   endtask
 
+  // RING MONITORS
+  // Every copy that reaches a ring port, decoded at the receive pins after
+  // the cut, by node, stream and number.
+  int arrived[N_NODES][N_NODES][int];
+  int arrived_other[N_NODES];
+
+  function automatic void note_arrival(input int node, input bytes_t octets);
+    int at;
+    int k;
+    int n;
+    at = 0;
+    while (at < octets.size() && octets[at] == 8'h55) at++;
+    if (at >= octets.size() || octets[at] != 8'hD5) begin
+      $display("node %0d: %0d octets without a delimiter at %0t", node, octets.size(), $realtime);
+      arrived_other[node]++;
+      return;
+    end
+    at += 13;
+    if (octets.size() > at + 4 && octets[at] == 8'h81 && octets[at+1] == 8'h00) at += 4;
+    if (octets.size() > at + 6 && octets[at] == 8'hF1 && octets[at+1] == 8'hC1) at += 6;
+    if (octets.size() < at + 9 || octets[at] != 8'h88 || octets[at+1] != 8'hB5 || octets[at+2] >= N_NODES)
+    begin
+      $display("node %0d: frame of %0d octets that is no motion copy at %0t: %p", node,
+               octets.size(), $realtime, octets[0:(octets.size() > 40 ? 40 : octets.size() - 1)]);
+      arrived_other[node]++;
+      return;
+    end
+    k = octets[at+2];
+    n = {octets[at+3], octets[at+4]};
+    if (arrived[node][k].exists(n)) arrived[node][k][n]++;
+    else arrived[node][k][n] = 1;
+  endfunction
+
+  for (genvar node = 0; node < N_NODES; node++) begin : g_monitor
+    for (genvar port = 0; port < 2; port++) begin : g_port
+      bytes_t octets;
+      // Pins that start from a random state may blip before the reset ends
+      always @(posedge rx_clk[node][port]) begin
+        if (rst_n !== 1'b1) begin
+          octets.delete();
+        end else if (rx_dv[node][port] === 1'b1) begin
+          octets.push_back(rxd[node][port]);
+        end else if (octets.size() != 0) begin
+          note_arrival(node, octets);
+          octets.delete();
+        end
+      end
+    end
+  end
+
+  // STATISTICS MODEL
+  // Stream k has a record only at its talker and its listener, as stream
+  // HANDLE_BASE + k. The talker takes every frame of its station with copy
+  // count 2 (split onto both ring ports) and drops every copy that returns
+  // round the ring as an FRER discard, with copy count 1 (the stream's ring
+  // ports less the ingress port). The listener takes every arriving copy
+  // with copy count 2 (the other ring port and its station), sends the first
+  // copy of each number to its station and discards the other from it.
+  localparam logic [19:0] STATS = 20'h06000;
+  localparam int DROP_FRER = 6;
+
+  typedef struct {
+    longint received;
+    longint forwarded;
+    longint transmitted;
+    longint dropped[11];
+    longint copies;  // sum of the copy counts
+  } stream_stats_t;
+
+  function automatic stream_stats_t expected_stats(input int node, input int k, input int frames);
+    stream_stats_t want;
+    int copies;
+    int numbers;
+    int seen[int];
+    want = '{default: 0};
+    copies = 0;
+    numbers = 0;
+    seen = arrived[node][k];
+    foreach (seen[n]) begin
+      copies += seen[n];
+      numbers++;
+    end
+    if (node == node0.talker_of(k)) begin
+      want.received = frames + copies;
+      want.forwarded = frames;
+      want.transmitted = 2 * frames;
+      want.dropped[DROP_FRER] = copies;
+      want.copies = 2 * frames + copies;
+    end else if (node == node0.listener_of(k)) begin
+      want.received = copies;
+      want.forwarded = copies;
+      want.transmitted = copies + numbers;
+      want.dropped[DROP_FRER] = copies - numbers;
+      want.copies = 2 * copies;
+    end
+    return want;
+  endfunction
+
+  task automatic node_wr(input int node, input logic [19:0] addr, input logic [31:0] data,
+                         input string what);
+    case (node)
+      0: node0.wr(addr, data, what);
+      1: node1.wr(addr, data, what);
+      default: node2.wr(addr, data, what);
+    endcase
+  endtask
+
+  task automatic node_rd(input int node, input logic [19:0] addr, output logic [31:0] data,
+                         input string what);
+    case (node)
+      0: node0.rd(addr, data, what);
+      1: node1.rd(addr, data, what);
+      default: node2.rd(addr, data, what);
+    endcase
+  endtask
+
+  task automatic read_counter(input int node, input logic [11:0] offset, output longint value);
+    logic [31:0] low;
+    logic [31:0] high;
+    node_rd(node, STATS + 20'(offset), low, "statistics low word");
+    node_rd(node, STATS + 20'(offset) + 20'h4, high, "statistics high word");
+    value = {high, low};
+  endtask
+
+  // A snapshot of every node, then each stream record against the model and
+  // against the invariant: copy counts equal copies sent plus copies dropped.
+  task automatic check_statistics(input int frames, input string when);
+    for (int node = 0; node < N_NODES; node++) begin
+      logic [31:0] status;
+      int polls;
+      node_wr(node, STATS + 20'h008, 32'h2, "statistics STATUS");
+      node_wr(node, STATS + 20'h004, 32'h1, "statistics COMMAND");
+      polls = 0;
+      do node_rd(node, STATS + 20'h008, status, "statistics STATUS");
+      while (status[1] !== 1'b1 && ++polls < 1000);
+      if (status[1] !== 1'b1) fail($sformatf("%s: node %0d snapshot not done", when, node));
+      for (int k = 0; k < N_NODES; k++) begin
+        stream_stats_t want;
+        stream_stats_t seen;
+        longint lat_count;
+        longint lat_skipped;
+        longint lat_min;
+        longint lat_max;
+        longint out;
+        want = expected_stats(node, k, frames);
+        seen = '{default: 0};
+        node_wr(node, STATS + 20'h020, 32'(node0.HANDLE_BASE + k), "statistics SELECT");
+        read_counter(node, 12'h100, seen.received);
+        read_counter(node, 12'h108, seen.forwarded);
+        read_counter(node, 12'h110, seen.transmitted);
+        for (int r = 1; r <= 10; r++) read_counter(node, 12'(12'h180 + 8 * r), seen.dropped[r]);
+        read_counter(node, 12'h118, lat_count);
+        read_counter(node, 12'h120, lat_skipped);
+        read_counter(node, 12'h128, lat_min);
+        read_counter(node, 12'h130, lat_max);
+        $display("%s: node %0d stream %0d received %0d forwarded %0d transmitted %0d FRER drops %0d",
+                 when, node, k, seen.received, seen.forwarded, seen.transmitted,
+                 seen.dropped[DROP_FRER]);
+        if (seen.received != want.received || seen.forwarded != want.forwarded ||
+            seen.transmitted != want.transmitted)
+          fail($sformatf(
+               "%s: node %0d stream %0d received %0d forwarded %0d transmitted %0d, expected %0d %0d %0d",
+               when, node, k, seen.received, seen.forwarded, seen.transmitted, want.received,
+               want.forwarded, want.transmitted));
+        out = seen.transmitted;
+        for (int r = 1; r <= 10; r++) begin
+          out += seen.dropped[r];
+          if (seen.dropped[r] != want.dropped[r])
+            fail($sformatf("%s: node %0d stream %0d dropped[%0d] %0d, expected %0d", when, node, k,
+                           r, seen.dropped[r], want.dropped[r]));
+        end
+        if (out != want.copies)
+          fail($sformatf("%s: node %0d stream %0d sent plus dropped %0d, copy counts sum to %0d",
+                         when, node, k, out, want.copies));
+        if (lat_count != seen.transmitted || lat_skipped != 0)
+          fail($sformatf("%s: node %0d stream %0d latency count %0d skipped %0d, sent %0d", when,
+                         node, k, lat_count, lat_skipped, seen.transmitted));
+        if (lat_count != 0 && (lat_min == 0 || lat_min > lat_max))
+          fail($sformatf("%s: node %0d stream %0d latency min %0d max %0d", when, node, k,
+                         lat_min, lat_max));
+      end
+      if (arrived_other[node] != 0)
+        fail($sformatf("%s: node %0d received %0d frames that are no motion copies", when, node,
+                       arrived_other[node]));
+    end
+  endtask
+
   // MAIN
   initial begin
     #1ns;
@@ -355,6 +548,7 @@ module tb_bridge_ring;
     check_delivery(HEALTHY, "healthy ring");
     check_paths(HEALTHY, "healthy ring");
     check_frer(2 * HEALTHY, 2 * HEALTHY, 1'b0, "healthy ring");
+    check_statistics(HEALTHY, "healthy ring");
     check_talker_entries();
 
     // link 1 broken, then restored; later link 0 broken for a short time
@@ -369,6 +563,7 @@ module tb_bridge_ring;
     #(TICK_CYCLES * CORE_PERIOD_NS * 1ns);
     check_delivery(FRAMES, "after the breaks");
     check_frer(2 * (FRAMES - 40 - 6 - 4), 2 * FRAMES, 1'b1, "after the breaks");
+    check_statistics(FRAMES, "after the breaks");
     check_talker_entries();
     $display("%0d copies reached an end station with their R-tag", tagged_copies);
 

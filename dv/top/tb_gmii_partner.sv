@@ -167,8 +167,11 @@ module tb_gmii_partner
   // Late responds
   initial
     forever begin
+      longint now_ns;
       wait (respond_due_ns.size() > 0);
-      if (respond_due_ns[0] > longint'($realtime)) #((respond_due_ns[0] - longint'($realtime)) * 1ns);
+      // A cast of $realtime inside a delay stops Verilator, so the time is taken first
+      now_ns = longint'($realtime);
+      if (respond_due_ns[0] > now_ns) #((respond_due_ns[0] - now_ns) * 1ns);
       void'(respond_due_ns.pop_front());
       push_respond();
     end

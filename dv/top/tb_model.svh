@@ -96,6 +96,7 @@ class tb_switch_model;
   bit port_learning[N_PORTS];
   int default_pcp[N_PORTS];
   int frame_types[N_PORTS];  // 0 and 3 all, 1 tagged only, 2 untagged only
+  int max_length[N_PORTS];  // MAX_LENGTH of each line port, bytes with FCS
   mask_t uc_flood_mask = {1'b0, {N_LINE{1'b1}}};
   mask_t mc_flood_mask = {1'b0, {N_LINE{1'b1}}};
   mask_t bc_mask = {1'b0, {N_LINE{1'b1}}};
@@ -125,6 +126,7 @@ class tb_switch_model;
   longint stream_drop[int][NUM_REASONS];
   tb_latency latency[int];
   int covered[string];  // cover points hit, by name
+  tb_time_model ptp;  // set by tests that step the clock, for the step cover point
 
   function void hit(string name);
     covered[name] = covered.exists(name) ? covered[name] + 1 : 1;
@@ -137,6 +139,7 @@ class tb_switch_model;
   // State after reset: VLAN 1 holds every port, untagged
   function new();
     foreach (pvid[p]) pvid[p] = 1;
+    foreach (max_length[p]) max_length[p] = 1522;
     foreach (port_learning[p]) port_learning[p] = 1'b1;
     foreach (pcp_class[p, c]) pcp_class[p][c] = c;
     set_vlan(1, '1, '1);
@@ -289,7 +292,9 @@ class tb_switch_model;
             key_of(d.vid, dst)
         )) ? HOST_FORWARD : HOST_UNKNOWN;
     end
-    if (frame.fcs_error || frame.rx_error) begin
+    // MAC rx cuts a frame over its port's length limit and marks it bad
+    if (line && frame.length() + 4 > max_length[in_port]) hit("oversize frame");
+    if (frame.fcs_error || frame.rx_error || (line && frame.length() + 4 > max_length[in_port])) begin
       d.drop = DROP_RX_ERROR;
       forwarded = 1'b0;
     end
@@ -407,5 +412,34 @@ class tb_switch_model;
     sample &= (64'd1 << 48) - 1;
     latency[d.stream].add(sample);
     if (out_stamp.preempt) hit("latency sample of a preemptable copy");
+    if (next_to_step(in_stamp, out_stamp)) hit("latency sample next to a step");
+  endfunction
+
+  // A sample taken within STEP_NEIGHBOUR_NS of master time after a step, or
+  // ending that close before one. Times are compared modulo 2^16 seconds, as
+  // the stamps carry them.
+  localparam longint STEP_NEIGHBOUR_NS = 2_000;
+  localparam longint STAMP_WRAP_NS = 64'd65536 * 1_000_000_000;
+
+  function bit next_to_step(tb_stamp_t in_stamp, tb_stamp_t out_stamp);
+    longint in_ns = (in_stamp.sec & 64'hFFFF) * 1_000_000_000 + in_stamp.ns;
+    longint out_ns = (out_stamp.sec & 64'hFFFF) * 1_000_000_000 + out_stamp.ns;
+    if (ptp == null) return 1'b0;
+    for (int s = 1; s < ptp.segment_epoch.size(); s++) begin
+      int epoch = ptp.segment_epoch[s];
+      longint cycle = ptp.segment_cycle[s];
+      longint after_ns;
+      longint before_ns;
+      if (epoch == ptp.segment_epoch[s-1]) continue;
+      after_ns = (ptp.segment_base[s] >>> 32) % STAMP_WRAP_NS;
+      before_ns = (ptp.fixed_in_epoch(cycle - 1, epoch - 1) >>> 32) % STAMP_WRAP_NS;
+      if ((in_stamp.epoch & 16'hFFFF) == (epoch & 16'hFFFF) &&
+          (in_ns - after_ns + STAMP_WRAP_NS) % STAMP_WRAP_NS < STEP_NEIGHBOUR_NS)
+        return 1'b1;
+      if ((out_stamp.epoch & 16'hFFFF) == ((epoch - 1) & 16'hFFFF) &&
+          (before_ns - out_ns + STAMP_WRAP_NS) % STAMP_WRAP_NS < STEP_NEIGHBOUR_NS)
+        return 1'b1;
+    end
+    return 1'b0;
   endfunction
 endclass

@@ -13,6 +13,7 @@ package tb_psfp_probe_pkg;
   } psfp_event_t;
 
   mailbox #(psfp_event_t) events = new();
+  bit probe_on;  // set by the policing tests alone
   int protocol_errors;
   int requests;
   mtn_pkg::ptp_time_t step_landed[$];  // master time in the first cycle of each new epoch
@@ -39,7 +40,7 @@ module tb_psfp_probe
   logic [mtn_pkg::EPOCH_W-1:0] last_epoch;
 
   // Every value is taken at the clock edge, so it is the one the unit saw
-  always @(posedge clk_i) begin
+  always @(posedge clk_i) if (probe_on) begin
     if (!rst_ni) begin
       open.delete();
       last_request = -10;

@@ -197,6 +197,7 @@ module tb_ring_node #(
           entry[17] = 1'b1;
           entry[23:20] = 4'd2;
           entry[63:48] = 16'd4;
+          entry[207:192] = 16'(latent_period);
         end
         table_command(r == 2 ? TABLE_FRER_SEQ : TABLE_FRER_IND, r == 2 ? k : 2 * handle + r,
                       OP_WRITE, entry);
@@ -204,8 +205,6 @@ module tb_ring_node #(
       end
     end
 
-    wr(FRER + 'h008, 32'(latent_period), "LATENT_PERIOD");
-    wr(FRER + 'h00C, 32'd0, "LATENT_RESET_PERIOD");
     wr(FRER + 'h004, 32'(tick_cycles), "TICK_CYCLES");
   endtask
 

@@ -63,6 +63,8 @@ module tb_stamp_monitor
             frame.data = collected[lane];
             id = frame.trailer_id();
             if (id >= 0) core_frames[int'(id)] = 1'b1;
+            // a frame cut at the length limit has lost its trailer
+            else partial_frames[PORT].push_back(collected[lane]);
             if (id >= 0 && !status.eop_error) begin
               ingress_stamp[int'(id)] = rx_stamp[lane];
               ingress_stamp_lane[int'(id)] = lane;

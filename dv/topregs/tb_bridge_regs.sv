@@ -18,6 +18,8 @@ module tb_bridge_regs;
   logic gmii_clk = 1'b0;
   logic rst_n;
   logic line_rst_n;
+  logic [N_LINE-1:0] port_rx_reset = '0;  // one port's rx side held in reset
+  logic [N_LINE-1:0] port_tx_reset = '0;
   always #1.389 clk = ~clk;
   always #4.0 gmii_clk = ~gmii_clk;
 
@@ -37,12 +39,12 @@ module tb_bridge_regs;
       .clk_i           (clk),
       .rst_ni          (rst_n),
       .gmii_rx_clk_i   ({N_GMII{gmii_clk}}),
-      .gmii_rx_rst_ni  ({N_GMII{line_rst_n}}),
+      .gmii_rx_rst_ni  ({N_GMII{line_rst_n}} & ~port_rx_reset),
       .gmii_rxd_i      ('0),
       .gmii_rx_dv_i    ('0),
       .gmii_rx_er_i    ('0),
       .gmii_tx_clk_i   (gmii_clk),
-      .gmii_tx_rst_ni  ({N_GMII{line_rst_n}}),
+      .gmii_tx_rst_ni  ({N_GMII{line_rst_n}} & ~port_tx_reset),
       .gmii_txd_o      (gmii_txd),
       .gmii_tx_en_o    (gmii_tx_en),
       .gmii_tx_er_o    (gmii_tx_er),

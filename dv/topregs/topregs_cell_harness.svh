@@ -6,6 +6,8 @@ logic gmii_clk = 1'b0;
 logic xgmii_clk = 1'b0;
 logic rst_n;
 logic line_rst_n;
+logic [N_LINE-1:0] port_rx_reset = '0;  // one port's rx side held in reset
+logic [N_LINE-1:0] port_tx_reset = '0;
 always #1.389 clk = ~clk;
 always #4.0 gmii_clk = ~gmii_clk;
 always #3.2 xgmii_clk = ~xgmii_clk;
@@ -28,21 +30,21 @@ mtn_cell_switch dut (
     .clk_i           (clk),
     .rst_ni          (rst_n),
     .gmii_rx_clk_i   ({N_GMII{gmii_clk}}),
-    .gmii_rx_rst_ni  ({N_GMII{line_rst_n}}),
+    .gmii_rx_rst_ni  ({N_GMII{line_rst_n}} & ~port_rx_reset[N_GMII-1:0]),
     .gmii_rxd_i      ('0),
     .gmii_rx_dv_i    ('0),
     .gmii_rx_er_i    ('0),
     .gmii_tx_clk_i   (gmii_clk),
-    .gmii_tx_rst_ni  ({N_GMII{line_rst_n}}),
+    .gmii_tx_rst_ni  ({N_GMII{line_rst_n}} & ~port_tx_reset[N_GMII-1:0]),
     .gmii_txd_o      (gmii_txd),
     .gmii_tx_en_o    (gmii_tx_en),
     .gmii_tx_er_o    (gmii_tx_er),
     .xgmii_rx_clk_i  ({N_XGMII{xgmii_clk}}),
-    .xgmii_rx_rst_ni ({N_XGMII{line_rst_n}}),
+    .xgmii_rx_rst_ni ({N_XGMII{line_rst_n}} & ~port_rx_reset[N_LINE-1:N_GMII]),
     .xgmii_rxd_i     ({N_XGMII{64'h0707_0707_0707_0707}}),
     .xgmii_rxc_i     ({N_XGMII{8'hFF}}),
     .xgmii_tx_clk_i  (xgmii_clk),
-    .xgmii_tx_rst_ni ({N_XGMII{line_rst_n}}),
+    .xgmii_tx_rst_ni ({N_XGMII{line_rst_n}} & ~port_tx_reset[N_LINE-1:N_GMII]),
     .xgmii_txd_o     (xgmii_txd),
     .xgmii_txc_o     (xgmii_txc),
     .s_axis_tdata_i  ('0),

@@ -273,7 +273,10 @@ task automatic check_port_read_write();
     logic [19:0] base = port_region(p);
     logic [ 1:0] resp;
     check_rw(base + 'h000, 32'hFFFF_FFFE, 32'h0000_0003, $sformatf("port %0d CONTROL", p), 1'b0);
-    check_rw(base + 'h004, 32'hFFFF_C5EE, 32'h0000_3FFF, $sformatf("port %0d MAX_LENGTH", p), 1'b0);
+    check_rw(base + 'h004, 32'h0000_05EE, 32'h0000_3FFF, $sformatf("port %0d MAX_LENGTH", p), 1'b0);
+    wr(base + 'h004, 32'hFFFF_C5EE, $sformatf("port %0d MAX_LENGTH", p));
+    expect_rd(base + 'h004, 32'd2048, $sformatf("port %0d MAX_LENGTH written above 2,048", p));
+    wr(base + 'h004, 32'd1522, $sformatf("port %0d MAX_LENGTH", p));
     check_rw(base + 'h008, 32'hFFFF_A5C3, 32'h0000_FFFF, $sformatf("port %0d PAUSE_QUANTA", p));
     check_rw(base + 'h00C, 32'hFFFF_F5C3, 32'h0000_1FFF, $sformatf("port %0d XOFF_THRESHOLD", p),
              1'b0);

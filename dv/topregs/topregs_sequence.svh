@@ -26,6 +26,9 @@ assert property (@(posedge clk) power_on_edge_seen && !rst_n |-> !axil_awready &
                  && !axil_arready && !axil_bvalid && !axil_rvalid)
 else fail("AXI4-Lite ready or valid high during the core reset");
 
+assert property (@(posedge clk) power_on_edge_seen && !rst_n |-> !s_axis_tready)
+else fail("AXI4-Stream tready high during the core reset");
+
 assert property (@(posedge clk) disable iff (!rst_n)
                  axil_bvalid && !axil_bready |=> axil_bvalid && $stable(
     axil_bresp
@@ -56,10 +59,16 @@ endtask
 // number of edges from the release to the edge that took the address.
 task automatic release_with_read(input logic [19:0] addr, input logic [31:0] want,
                                  input string name);
+  rst_n <= 1'b1;
+  read_at_release(addr, want, name);
+endtask
+
+// A read presented in the cycle in which the caller releases a reset
+task automatic read_at_release(input logic [19:0] addr, input logic [31:0] want,
+                               input string name);
   logic [31:0] data;
   logic [1:0] resp;
   int edges = 0;
-  rst_n <= 1'b1;
   axil_araddr <= addr;
   axil_arvalid <= 1'b1;
   do begin
@@ -80,11 +89,17 @@ endtask
 
 task automatic release_with_write(input logic [19:0] addr, input logic [31:0] data,
                                   input string name);
+  rst_n <= 1'b1;
+  write_at_release(addr, data, name);
+endtask
+
+// A write presented in the cycle in which the caller releases a reset
+task automatic write_at_release(input logic [19:0] addr, input logic [31:0] data,
+                                input string name);
   logic [1:0] resp;
   int edges = 0;
   bit address_done;
   bit data_done;
-  rst_n <= 1'b1;
   axil_awaddr <= addr;
   axil_awvalid <= 1'b1;
   axil_wdata <= data;
@@ -475,6 +490,60 @@ task automatic check_reset_mid_access();
   expect_rd(FREE_CELLS, N_CELLS, "FREE_CELLS after the third reset");
 endtask
 
+// RESETS OF ONE PORT SIDE
+// The port registers sit in the core domain, so a read or a write presented
+// in the cycle in which an rx or tx reset of the port ends is answered as
+// usual. While the side is in reset its STATUS bit reads out of service.
+task automatic check_port_side_resets();
+  int ports[$];
+  ports.push_back(0);
+  if (N_LINE > N_GMII) ports.push_back(N_GMII);
+  foreach (ports[i]) begin
+    int p;
+    logic [19:0] base;
+    p = ports[i];
+    base = port_region(p);
+    for (int side = 0; side < 2; side++) begin
+      string what;
+      logic [31:0] status;
+      int polls;
+      what = $sformatf("port %0d after its %s reset", p, side ? "tx" : "rx");
+      wr(base + 'h004, 32'd1600 + 32'(4 * p + side), {what, " MAX_LENGTH"});
+
+      // Read in the first cycle
+      @(posedge clk);
+      if (side) port_tx_reset[p] <= 1'b1;
+      else port_rx_reset[p] <= 1'b1;
+      repeat (40) @(posedge clk);
+      expect_rd(base + 'h01C, side ? 32'h08 : 32'h10, {what, " STATUS in reset"}, 32'h18);
+      @(posedge clk);
+      if (side) port_tx_reset[p] <= 1'b0;
+      else port_rx_reset[p] <= 1'b0;
+      read_at_release(base + 'h004, 32'd1600 + 32'(4 * p + side), {what, " MAX_LENGTH"});
+
+      // Write in the first cycle
+      @(posedge clk);
+      if (side) port_tx_reset[p] <= 1'b1;
+      else port_rx_reset[p] <= 1'b1;
+      repeat (40) @(posedge clk);
+      if (side) port_tx_reset[p] <= 1'b0;
+      else port_rx_reset[p] <= 1'b0;
+      write_at_release(base + 'h010, 32'h0000_0123 + 32'(side), {what, " XON_THRESHOLD"});
+      expect_rd(base + 'h010, 32'h0000_0123 + 32'(side), {what, " XON_THRESHOLD written"});
+
+      // Both sides back in service
+      polls = 0;
+      do rd(base + 'h01C, status, "port STATUS");
+      while (status[4:3] !== 2'b11 && ++polls < 100);
+      if (status[4:3] !== 2'b11)
+        fail($sformatf("%s: STATUS %08h, a side stays out of service", what, status));
+      wr(base + 'h004, 32'd1522, {what, " MAX_LENGTH back"});
+      wr(base + 'h010, 32'h0, {what, " XON_THRESHOLD back"});
+    end
+  end
+  check_no_stray_responses("after port side resets");
+endtask
+
 // MAIN
 initial begin
   // Resets fall after time zero, so every asynchronous reset sees an edge
@@ -516,6 +585,7 @@ initial begin
   check_interrupts();
   check_channels();
   check_no_stray_responses("after the channel checks");
+  check_port_side_resets();
   check_reset_mid_access();
 
   foreach (not_checked[i]) $display("NOT CHECKED %s", not_checked[i]);

@@ -1,2 +1,0 @@
--F harness.f
-tb_perf_linerate_1518.sv

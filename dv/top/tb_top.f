@@ -1,0 +1,4 @@
++incdir+tests
+-F harness.f
+tb_psfp_probe.sv
+tb_top.sv

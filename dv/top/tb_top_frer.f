@@ -1,2 +1,0 @@
--F harness.f
-tb_top_frer.sv

@@ -1,3 +1,0 @@
--F harness.f
-tb_psfp_probe.sv
-tb_top_psfp.sv

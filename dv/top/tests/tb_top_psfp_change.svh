@@ -1,0 +1,316 @@
+// A stream gate whose list changes and whose time is stepped while its stream is policed.
+
+if (1) begin : tb_top_psfp_change
+  import tb_psfp_probe_pkg::*;
+
+`include "tb_psfp_requests.svh"
+
+  localparam int VID = 10;
+  localparam int GATE = 3;
+  localparam int N_STREAMS = 2;
+  localparam int HANDLE[N_STREAMS] = '{40, 41};
+  localparam int FROM[N_STREAMS] = '{9, 2};
+  localparam int TO[N_STREAMS] = '{6, 7};
+
+  // Lists: the first runs from a base time of 0, the second replaces it at
+  // the next boundary of its own cycle
+  localparam int N_LISTS = 2;
+  localparam int MAX_ENTRIES = 4;
+  localparam int LENGTH[N_LISTS] = '{4, 3};
+  localparam int CYCLE_NS[N_LISTS] = '{12_000, 8_000};
+  localparam bit OPEN[N_LISTS][MAX_ENTRIES] = '{'{1, 0, 1, 0}, '{0, 1, 1, 0}};
+  localparam bit IPV_VALID[N_LISTS][MAX_ENTRIES] = '{'{0, 0, 1, 0}, '{0, 0, 1, 0}};
+  localparam int IPV[N_LISTS][MAX_ENTRIES] = '{'{0, 0, 2, 0}, '{0, 0, 1, 0}};
+  localparam int ENTRY_NS[N_LISTS][MAX_ENTRIES] = '{'{3000, 2000, 3000, 4000}, '{1500, 2500, 4000, 0}};
+
+  localparam longint EDGE_NS = 12;  // a check this close to an entry start may see either entry
+  localparam longint STEP_SETTLE_NS = 40;  // after a step the next entry can land late
+  localparam longint STEP_NS[2] = '{7_777, -23_459};
+  localparam longint PHASE_NS = 40_000;
+
+  // GATE MODEL
+  longint origin_ns[N_LISTS];  // -1 until the list runs
+  longint change_ns = -1;
+
+  typedef struct {
+    bit open;
+    bit ipv_valid;
+    int ipv;
+  } gate_t;
+
+  // State of the gate at PTP time t. Steps only go to times after the
+  // change, so the list follows from t alone.
+  function automatic gate_t state_at(longint t_ns);
+    gate_t state = '{default: 0};
+    int list = change_ns >= 0 && t_ns >= change_ns ? 1 : 0;
+    longint position;
+    longint offset = 0;
+    int entry = 0;
+    if (origin_ns[0] < 0 || t_ns < origin_ns[0]) return state;
+    position = (t_ns - origin_ns[list]) % CYCLE_NS[list];
+    if (position < 0) position += CYCLE_NS[list];
+    for (int e = 0; e < LENGTH[list]; e++) begin
+      if (offset <= position) entry = e;
+      offset += ENTRY_NS[list][e];
+    end
+    state.open = OPEN[list][entry];
+    state.ipv_valid = OPEN[list][entry] && IPV_VALID[list][entry];
+    state.ipv = state.ipv_valid ? IPV[list][entry] : 0;
+    return state;
+  endfunction
+
+  tb_frame sent_frames[int unsigned];
+  int answered;
+  int edge_checks;
+  int after_step_checks;
+  int ipv_frames[N_LISTS];
+  int drops_by_list[N_LISTS];
+  int passes_by_list[N_LISTS];
+  int in_epoch[int];  // answers per epoch
+  bit running = 1'b1;
+
+  initial if (test_is("tb_top_psfp_change")) probe_on = 1'b1;
+
+  initial if (test_is("tb_top_psfp_change")) begin
+    u_h.open_captures("tb_top_psfp_change");
+    u_h.watchdog_cycles = 2_000_000;
+    u_h.release_all_resets();
+    u_h.open_switch();
+    u_h.learning_set(1'b0);
+    u_h.vlan_set(VID, {1'b0, {N_LINE{1'b1}}}, '0);
+    origin_ns[0] = -1;
+    origin_ns[1] = -1;
+    for (int s = 0; s < N_STREAMS; s++) add_stream(s);
+    write_list(0);
+    start_gate();
+
+    fork
+      follow_requests();
+      talker(0);
+      talker(1);
+    join_none
+    #(PHASE_NS * 1ns);
+    write_list(1);
+    change_list();
+    #(PHASE_NS * 1ns);
+    foreach (STEP_NS[i]) begin
+      u_h.time_step(STEP_NS[i]);
+      #(PHASE_NS * 1ns);
+    end
+    running = 1'b0;
+    u_h.wait_drained();
+    u_h.wait_cycles(100);
+
+    check_end();
+    u_h.finish_test(100);
+  end
+
+  task automatic add_stream(int s);
+    int status;
+    int index;
+    entry_t data = '0;
+    logic [47:0] station = u_h.station(TO[s], 8'h50 + s);
+    u_h.fdb_static(VID, station, mask_t'(1) << TO[s]);
+    u_h.stream_add(HANDLE[s], station, VID, 1'b0, status);
+    if (status != STATUS_OK) u_h.fail($sformatf("stream %0d refused (%0d)", HANDLE[s], status));
+    data[31] = 1'b1;
+    data[39:32] = 8'(GATE);
+    u_h.table_expect_ok(TABLE_FILTER, OP_WRITE, HANDLE[s], data, index);
+    sent_ids[HANDLE[s]] = {};
+  endtask
+
+  function automatic logic [19:0] gate_reg(int offset);
+    return PSFP_BASE + 20'h100 + 20'(GATE) * 20'h40 + 20'(offset);
+  endfunction
+
+  // Admin list and cycle of one of the two lists, base time 0
+  task automatic write_list(int list);
+    for (int e = 0; e < LENGTH[list]; e++) begin
+      entry_t data = '0;
+      int index;
+      data[0] = OPEN[list][e];
+      data[1] = IPV_VALID[list][e];
+      data[6:4] = 3'(IPV[list][e]);
+      data[63:32] = 32'(ENTRY_NS[list][e]);
+      u_h.table_expect_ok(TABLE_GATE, OP_WRITE, GATE * 32 + e, data, index);
+    end
+    u_h.reg_write(gate_reg('h00), 32'(1 | (LENGTH[list] << 16)));
+    u_h.reg_write(gate_reg('h04), 32'(CYCLE_NS[list]));
+    u_h.reg_write(gate_reg('h08), 32'd0);
+    u_h.reg_write(gate_reg('h0C), 32'd0);
+    u_h.reg_write(gate_reg('h10), 32'd0);
+    u_h.reg_write(gate_reg('h14), 32'd0);
+  endtask
+
+  task automatic config_change(output longint change_at_ns, output longint command_ns);
+    logic [31:0] status;
+    logic [31:0] change_word_ns;
+    logic [31:0] change_sec;
+    command_ns = u_h.ptp.ns_at(core_cycles);
+    u_h.reg_write(gate_reg('h18), 32'd1);
+    u_h.wait_cycles(310);
+    u_h.reg_read(gate_reg('h1C), status);
+    u_h.reg_read(gate_reg('h20), change_word_ns);
+    u_h.reg_read(gate_reg('h24), change_sec);
+    change_at_ns = longint'(change_sec) * 1_000_000_000 + longint'(change_word_ns[29:0]);
+  endtask
+
+  // The first list starts at the next boundary of its cycle
+  task automatic start_gate();
+    longint command_ns;
+    longint first_ns;
+    logic [31:0] status;
+    config_change(first_ns, command_ns);
+    check_change_time(0, first_ns, command_ns);
+    origin_ns[0] = first_ns;
+    do begin
+      u_h.reg_read(gate_reg('h1C), status);
+      u_h.wait_cycles(100);
+    end while (!status[0] || status[1]);
+    $display("stream gate %0d: first list from %0d ns", GATE, first_ns);
+  endtask
+
+  // The second list replaces the first while frames are policed
+  task automatic change_list();
+    longint command_ns;
+    longint at_ns;
+    logic [31:0] status;
+    config_change(at_ns, command_ns);
+    check_change_time(1, at_ns, command_ns);
+    change_ns = at_ns;
+    origin_ns[1] = at_ns;
+    $display("stream gate %0d: second list from %0d ns, asked at %0d ns", GATE, at_ns, command_ns);
+    for (int i = 0; i < 100; i++) begin
+      u_h.reg_read(gate_reg('h1C), status);
+      if (!status[1]) break;
+      u_h.wait_cycles(200);
+    end
+    if (status[1] || !status[0])
+      u_h.fail($sformatf("stream gate %0d: change still pending, status %08h", GATE, status));
+    check_oper(1);
+  endtask
+
+  // The change time is the first boundary of the new cycle at or after the
+  // request plus the setup margin, on the grid of base time 0
+  function automatic void check_change_time(int list, longint at_ns, longint command_ns);
+    longint earliest = command_ns + 4096;
+    if (at_ns % CYCLE_NS[list] != 0 || at_ns < earliest - 10 ||
+        at_ns > earliest + CYCLE_NS[list] + 10)
+      u_h.fail($sformatf("stream gate %0d: change at %0d ns for a request at %0d ns, cycle %0d",
+                         GATE, at_ns, command_ns, CYCLE_NS[list]));
+  endfunction
+
+  // Oper list after the change, with each entry's start in the cycle
+  task automatic check_oper(int list);
+    longint offset = 0;
+    for (int e = 0; e < LENGTH[list]; e++) begin
+      int status;
+      int index;
+      entry_t result;
+      u_h.table_command(TABLE_GATE, OP_READ, GATE * 32 + 16 + e, '0, status, index, result);
+      if (status != STATUS_OK || result[0] != OPEN[list][e] ||
+          int'(result[63:32]) != ENTRY_NS[list][e] || longint'(result[127:96]) != offset)
+        u_h.fail($sformatf("oper entry %0d: status %0d open %0d interval %0d start %0d", e, status,
+                           result[0], result[63:32], result[127:96]));
+      offset += ENTRY_NS[list][e];
+    end
+  endtask
+
+  // Frames of both streams at random times, a few in bursts
+  task automatic talker(int s);
+    while (running) begin
+      int burst = $urandom_range(5) == 0 ? 3 : 1;
+      repeat (burst) begin
+        tb_frame frame = make_frame(u_h.station(TO[s], 8'h50 + s), u_h.station(FROM[s], 1),
+                                    int'($urandom_range(200, 64)), u_h.new_id(), 1'b1, 12'(VID),
+                                    3'd7);
+        sent_frames[frame.id] = frame;
+        sent_ids[HANDLE[s]].push_back(frame.id);
+        u_h.send(FROM[s], frame);
+      end
+      #($urandom_range(2400, 600) * 1ns);
+    end
+  endtask
+
+  // Each answer against the gate model at its check time. Next to an entry
+  // start either entry may be seen, and so may the entry at the step's
+  // landing for its first few nanoseconds.
+  task automatic follow_requests();
+    psfp_event_t seen;
+    forever begin
+      int handle;
+      int unsigned id;
+      longint t_ns;
+      gate_t early;
+      gate_t late;
+      gate_t want;
+      int list;
+      next_request(seen, handle, id);
+      t_ns = time_ns(seen.now_check);
+      in_epoch[int'(seen.now_check.epoch)] = in_epoch.exists(int'(seen.now_check.epoch)) ?
+          in_epoch[int'(seen.now_check.epoch)] + 1 : 1;
+      early = state_at(t_ns - EDGE_NS);
+      late = state_at(t_ns + EDGE_NS);
+      want = state_at(t_ns);
+      if (early != late) begin
+        edge_checks++;
+        want = same_answer(early, seen.res) ? early : late;
+      end
+      foreach (step_landed[i])
+        if (seen.now_check.epoch == step_landed[i].epoch &&
+            t_ns - time_ns(step_landed[i]) < STEP_SETTLE_NS) begin
+          gate_t landing = state_at(time_ns(step_landed[i]) - EDGE_NS);
+          after_step_checks++;
+          if (same_answer(landing, seen.res)) want = landing;
+        end
+      if (!same_answer(want, seen.res))
+        u_h.fail($sformatf("stream %0d frame %0d at %0d ns (epoch %0d): answer drop %0d ipv %0d/%0d, gate model open %0d ipv %0d/%0d",
+                           handle, id, t_ns, seen.now_check.epoch, seen.res.drop,
+                           seen.res.ipv_valid, seen.res.ipv, want.open, want.ipv_valid, want.ipv));
+      list = change_ns >= 0 && t_ns >= change_ns ? 1 : 0;
+      if (want.open) passes_by_list[list]++;
+      else drops_by_list[list]++;
+      if (want.ipv_valid) ipv_frames[list]++;
+      apply(id, handle, want);
+      answered++;
+    end
+  endtask
+
+  function automatic bit same_answer(gate_t state, mtn_pkg::psfp_res_t res);
+    return (int'(res.drop) == (state.open ? 0 : DROP_STREAM_GATE)) &&
+        res.ipv_valid == state.ipv_valid && int'(res.ipv) == state.ipv && !res.drop_eligible;
+  endfunction
+
+  task automatic apply(int unsigned id, int handle, gate_t state);
+    tb_decision decision;
+    bit found;
+    decision_of(id, decision, found);
+    if (!found) return;
+    if (decision.stream != handle)
+      u_h.fail($sformatf("frame %0d: stream %0d in the model, %0d at policing", id,
+                         decision.stream, handle));
+    if (!state.open) begin
+      foreach (decision.copies[p]) u_h.scoreboard.expected[p].delete(id);
+      u_h.model.drop_decided(decision, DROP_STREAM_GATE);
+      u_h.model.hit("policing stream gate drop after a change or step");
+    end else if (state.ipv_valid) decision.tclass = state.ipv;
+  endtask
+
+  task automatic check_end();
+    int epochs = 0;
+    check_all_requested();
+    foreach (in_epoch[e]) epochs++;
+    if (epochs != 3) u_h.fail($sformatf("answers seen in %0d time epochs, expected 3", epochs));
+    for (int list = 0; list < N_LISTS; list++)
+      if (passes_by_list[list] == 0 || drops_by_list[list] == 0 || ipv_frames[list] == 0)
+        u_h.fail($sformatf("list %0d: %0d passes, %0d drops, %0d with an IPV", list,
+                           passes_by_list[list], drops_by_list[list], ipv_frames[list]));
+    if (protocol_errors != 0) u_h.fail($sformatf("%0d policing handshake errors", protocol_errors));
+    for (int s = 0; s < N_STREAMS; s++) u_h.check_stream(HANDLE[s]);
+    $display("stream gate %0d: %0d answers, %0d next to an entry start, %0d right after a step",
+             GATE, answered, edge_checks, after_step_checks);
+    for (int list = 0; list < N_LISTS; list++)
+      $display("list %0d: %0d passed (%0d with an IPV), %0d dropped", list, passes_by_list[list],
+               ipv_frames[list], drops_by_list[list]);
+  endtask
+end
