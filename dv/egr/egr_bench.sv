@@ -2,7 +2,8 @@
 
 module egr_bench #(
     parameter string NAME = "tb_egress",
-    // 0 random, 1 tx resets, 2 shapers, 3 read underrun, 4 pending, 5 gates, 6 line rate
+    // 0 random, 1 tx resets, 2 shapers, 3 read underrun, 4 pending, 5 gates, 6 line rate,
+    // 7 tx resets of several ports at once with the statistics input held
     parameter int unsigned SCENARIO = 0
 );
 
@@ -16,6 +17,7 @@ module egr_bench #(
   localparam int unsigned SCENARIO_PENDING = 4;
   localparam int unsigned SCENARIO_GATES = 5;
   localparam int unsigned SCENARIO_LINERATE = 6;
+  localparam int unsigned SCENARIO_MULTI_RESET = 7;
   localparam int unsigned NUM_PORTS = NUM_LINE + 1;
   localparam int unsigned NUM_LANES = 2 * NUM_LINE + 1;
   localparam int unsigned HOST_LANE = 2 * NUM_LINE;
@@ -55,6 +57,7 @@ module egr_bench #(
   logic [NUM_LINE-1:0] tx_active;
   logic [NUM_LINE-1:0] tx_flush;
   logic [NUM_LINE-1:0][1:0][3:0] tx_written;
+  logic [NUM_LINE-1:0][1:0][7:0] tx_sent;
   logic [NUM_LINE-1:0] txrec_valid;
   tx_record_t [NUM_LINE-1:0] txrec;
   logic [NUM_LINE-1:0] txrec_ready;
@@ -73,6 +76,7 @@ module egr_bench #(
   logic host_ready;
   logic sev_valid;
   stat_event_t sev;
+  logic sev_ready;
   logic tsev_valid;
   ts_event_t tsev;
   tbl_req_t tbl_req;
@@ -151,6 +155,7 @@ module egr_bench #(
       .tx_flush_i        (tx_flush),
       .tx_written_valid_i('1),
       .tx_written_i      (tx_written),
+      .tx_sent_i         (tx_sent),
       .txrec_valid_i     (txrec_valid),
       .txrec_i           (txrec),
       .txrec_ready_o     (txrec_ready),
@@ -169,6 +174,7 @@ module egr_bench #(
       .host_ready_i      (host_ready),
       .sev_valid_o       (sev_valid),
       .sev_o             (sev),
+      .sev_ready_i       (sev_ready),
       .tsev_valid_o      (tsev_valid),
       .tsev_o            (tsev),
       .tbl_req_i         (tbl_req),
@@ -201,6 +207,7 @@ module egr_bench #(
         .tx_active_o      (tx_active[p]),
         .tx_flush_o       (tx_flush[p]),
         .tx_written_o     (tx_written[p]),
+        .tx_sent_o        (tx_sent[p]),
         .txrec_valid_o    (txrec_valid[p]),
         .txrec_o          (txrec[p]),
         .txrec_ready_i    (txrec_ready[p]),
@@ -212,15 +219,7 @@ module egr_bench #(
     );
   end
 
-  // BUFFER STAND-IN: READ SLOTS, CELL WORDS AND RELEASES
-  typedef struct {
-    logic valid;
-    cell_t cell_index;
-    lane_t lane;
-    int unsigned index;
-  } read_t;
-
-  read_t reads[longint unsigned];
+  // BUFFER STAND-IN
   int unsigned releases[string];
   int unsigned expected_releases[string];
   int unsigned cell_owner[int unsigned];
@@ -233,83 +232,49 @@ module egr_bench #(
     return $sformatf("%0d:%0d:%0d", head, port, tclass);
   endfunction
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      rd_slot <= 1'b0;
-      rd_word_valid <= 1'b0;
+  function automatic bit read_slots_on();
+    return slots_on;
+  endfunction
+
+  function automatic void check_read();
+    if (!cell_owner.exists(rd_req_cell)) begin
+      fail($sformatf("read of free cell %0d by lane %0d", rd_req_cell, rd_req_lane));
+    end
+  endfunction
+
+  function automatic void take_release();
+    string key;
+    key = release_key(rel.head, rel.port, rel.tclass);
+    if (!releases.exists(key)) releases[key] = 0;
+    releases[key]++;
+    if (!frames.exists(rel.head)) begin
+      fail($sformatf("release of unknown frame %0d", rel.head));
     end else begin
-      rd_slot <= slots_on && (cycle % 4 == 0);
-      if (rd_req_valid) begin
-        if (!rd_slot) fail("read request outside a read slot");
-        if (!cell_owner.exists(rd_req_cell)) begin
-          fail($sformatf("read of free cell %0d by lane %0d", rd_req_cell, rd_req_lane));
+      frames[rel.head].references--;
+      if (frames[rel.head].references == 0) begin
+        foreach (frames[rel.head].cells[i]) begin
+          cell_owner.delete(frames[rel.head].cells[i]);
+          free_cells.push_back(frames[rel.head].cells[i]);
         end
-        for (int k = 0; k < 4; k++) begin
-          read_t r;
-          r.valid = 1'b1;
-          r.cell_index = rd_req_cell;
-          r.lane = rd_req_lane;
-          r.index = k;
-          reads[cycle+READ_LATENCY-1+k] = r;
-        end
-      end
-      rd_word_valid <= 1'b0;
-      if (reads.exists(cycle)) begin
-        read_t r;
-        r = reads[cycle];
-        reads.delete(cycle);
-        rd_word_valid <= 1'b1;
-        rd_word_lane <= r.lane;
-        rd_word_index <= 2'(r.index);
-        rd_word <= cell_words.exists(
-            r.cell_index * 4 + r.index
-        ) ? cell_words[r.cell_index*4+r.index] : 'x;
-        rd_next <= (r.index == 0) ? cell_link[r.cell_index] : 'x;
-      end
-      if (rel_valid) begin
-        string key;
-        key = release_key(rel.head, rel.port, rel.tclass);
-        if (!releases.exists(key)) releases[key] = 0;
-        releases[key]++;
-        if (!frames.exists(rel.head)) begin
-          fail($sformatf("release of unknown frame %0d", rel.head));
-        end else begin
-          frames[rel.head].references--;
-          if (frames[rel.head].references == 0) begin
-            foreach (frames[rel.head].cells[i]) begin
-              cell_owner.delete(frames[rel.head].cells[i]);
-              free_cells.push_back(frames[rel.head].cells[i]);
-            end
-            frames.delete(rel.head);
-          end
-        end
+        frames.delete(rel.head);
       end
     end
-  end
+  endfunction
 
+  // Enqueues are spaced at random, three in four cycles on average.
+  function automatic bit enqueue_now();
+    return $urandom_range(0, 3) != 0;
+  endfunction
 
-  // ENQUEUE AND THE SCHEDULING MODEL
-  enqueue_t enq_pending[$];
+`include "egr_store_stand_in.svh"
+
+  // SCHEDULING MODEL
   int unsigned model_queue[NUM_PORTS*8][$];
   int unsigned host_expected[$];
   logic [NUM_PORTS-1:0] strict_check;
   int unsigned outstanding = 0;
   int unsigned deq_id = 0;
   logic deq_check = 1'b0;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      enq_valid <= 1'b0;
-    end else begin
-      enq_valid <= 1'b0;
-      if (enq_pending.size() != 0 && ($urandom_range(0, 3) != 0)) begin
-        enqueue_t e;
-        e = enq_pending.pop_front();
-        enq_valid <= 1'b1;
-        enq <= e;
-      end
-    end
-  end
 
   // A copy that becomes the head of its queue is judged by admission from
   // the seventh cycle on, one more than the specification gives.
@@ -495,6 +460,39 @@ module egr_bench #(
     return count;
   endfunction
 
+  // STATISTICS READY
+  // The statistics unit keeps room for two events after its ready falls, so
+  // an event is accepted only if ready was high in one of the two cycles
+  // before it.
+  bit hold_events = 1'b0;
+  int unsigned held_cycles = 0;
+  int unsigned events_while_held = 0;
+  logic [1:0] ready_history;
+
+  initial begin
+    sev_ready = 1'b1;
+    forever begin
+      @(posedge clk);
+      if (hold_events && $urandom_range(0, 49) == 0) begin
+        sev_ready <= 1'b0;
+        repeat ($urandom_range(1, 60)) @(posedge clk);
+        sev_ready <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ready_history <= 2'b11;
+    end else begin
+      ready_history <= {ready_history[0], sev_ready};
+      if (!sev_ready) held_cycles++;
+      if (sev_valid && ready_history == 2'b00)
+        fail("event sent more than two cycles after the statistics ready fell");
+      if (sev_valid && !sev_ready) events_while_held++;
+    end
+  end
+
   // EVENTS
   int unsigned aborted_drops = 0;
   int unsigned flushed_drops = 0;
@@ -505,6 +503,7 @@ module egr_bench #(
   end
 
   int unsigned lost_sent = 0;  // copies reported sent although a flush took their record
+  int unsigned lost_unsent = 0;  // copies dropped whose lost record said late or discarded
   int unsigned ts_events = 0;
   int unsigned ts_expected = 0;
   ts_t host_first_beat[int unsigned];
@@ -537,7 +536,7 @@ module egr_bench #(
             if (!host_first_beat.exists(id) || (sev.egress_ts != host_first_beat[id]))
               fail($sformatf("host copy %0d: egress timestamp", id));
           end else if (info.record_lost) begin
-            // whatever the lost record said, the copy counts as sent
+            if (!info.sent) fail($sformatf("copy %0d: lost record said not sent, event sent", id));
             if (sev.egress_ts.epoch != ~info.copy.ingress_ts.epoch)
               fail($sformatf("copy %0d: sent after a flush, egress timestamp %h", id, sev.egress_ts
                    ));
@@ -553,6 +552,7 @@ module egr_bench #(
             fail($sformatf("copy %0d: drop reason %0d", id, sev.reason));
           if (sev.reason == DROP_TOO_LONG) check_too_long(id);
           if (info.sent) fail($sformatf("copy %0d: dropped after it was sent", id));
+          if (info.record_lost) lost_unsent++;
         end else begin
           fail($sformatf("copy %0d: event kind %0d", id, sev.kind));
         end
@@ -763,24 +763,6 @@ module egr_bench #(
       end
     end
   end
-
-  // REGISTER ACCESS
-  task automatic reg_write(logic [11:0] addr, logic [31:0] data);
-    @(posedge clk);
-    reg_req <= '{valid: 1'b1, write: 1'b1, addr: 16'(addr), wdata: data, wstrb: 4'hf};
-    @(posedge clk iff reg_rsp.ready);
-    if (reg_rsp.error) fail($sformatf("register write %h refused", addr));
-    reg_req <= '0;
-  endtask
-
-  task automatic reg_read(logic [11:0] addr, output logic [31:0] data, output logic error);
-    @(posedge clk);
-    reg_req <= '{valid: 1'b1, write: 1'b0, addr: 16'(addr), wdata: '0, wstrb: 4'hf};
-    @(posedge clk iff reg_rsp.ready);
-    data  = reg_rsp.rdata;
-    error = reg_rsp.error;
-    reg_req <= '0;
-  endtask
 
   task automatic wait_drained(longint unsigned limit);
     longint unsigned start;
@@ -1201,8 +1183,8 @@ module egr_bench #(
               repeat ($urandom_range(3000, 9000)) @(posedge clk);
               port = (r % 2 == 0) ? $urandom_range(8, 9) : $urandom_range(0, 7);
               reset_cycles = $urandom_range(20, 400);
-              // Some resets find records that the core has not taken.
-              if (r % 4 == 3) begin
+              // Half the resets find records that the core has not taken.
+              if (r % 2 == 1) begin
                 record_hold <= 1'b1;
                 repeat ($urandom_range(200, 1500)) @(posedge clk);
               end
@@ -1216,13 +1198,48 @@ module egr_bench #(
         wait_drained(1_500_000);
         $display("%s: drops of aborted copies %0d, of flushed copies %0d", NAME, aborted_drops,
                  flushed_drops);
-        $display("%s: copies sent whose records a flush took %0d", NAME, lost_sent);
+        $display("%s: copies whose records a flush took, sent %0d, not sent %0d", NAME, lost_sent,
+                 lost_unsent);
         if (aborted_drops == 0 || flushed_drops == 0) fail("a drop path was not exercised");
-        if (lost_sent == 0) fail("no record was lost in a flush");
+        if (lost_sent + lost_unsent == 0) fail("no record was lost in a flush");
         for (int p = 0; p < NUM_LINE; p++) begin
           reg_read(12'h100 + 12'(4 * p), value, error);
           if (g_link_dropped(p) == 0 && value != 0) fail("drop counter without drops");
         end
+      end
+
+      SCENARIO_MULTI_RESET: begin
+        set_lane_maps();
+        discard_percent = 25;
+        hold_events = 1'b1;
+        fork
+          random_traffic(600, 1'b1);
+          begin
+            for (int r = 0; r < 6; r++) begin
+              logic [NUM_LINE-1:0] ports;
+              repeat ($urandom_range(3000, 8000)) @(posedge clk);
+              // every port on the last round, otherwise a random group
+              ports = (r == 5) ? '1 : NUM_LINE'($urandom_range(1, (1 << NUM_LINE) - 1));
+              reset_cycles = $urandom_range(20, 200);
+              record_hold <= 1'b1;
+              repeat ($urandom_range(200, 1500)) @(posedge clk);
+              reset_request <= ports;
+              @(posedge clk);
+              reset_request <= '0;
+              record_hold   <= 1'b0;
+            end
+          end
+        join
+        wait_drained(1_500_000);
+        hold_events = 1'b0;
+        $display("%s: drops of aborted copies %0d, of flushed copies %0d", NAME, aborted_drops,
+                 flushed_drops);
+        $display("%s: lost records sent %0d, not sent %0d", NAME, lost_sent, lost_unsent);
+        $display("%s: statistics ready low %0d cycles, %0d events while low", NAME, held_cycles,
+                 events_while_held);
+        if (aborted_drops == 0 || flushed_drops == 0) fail("a drop path was not exercised");
+        if (lost_sent == 0 || lost_unsent == 0) fail("a lost record outcome was not exercised");
+        if (held_cycles == 0) fail("the statistics ready never fell");
       end
 
       SCENARIO_SHAPERS: begin

@@ -15,6 +15,7 @@ module egr_link_model #(
     output logic                           tx_active_o,
     output logic                           tx_flush_o,
     output logic                [1:0][3:0] tx_written_o,
+    output logic                [1:0][7:0] tx_sent_o,  // sent bits of the last records, bit 0 newest
     output logic                           txrec_valid_o,
     output mtn_pkg::tx_record_t            txrec_o,
     input  logic                           txrec_ready_i,
@@ -175,6 +176,7 @@ module egr_link_model #(
       txrec_valid_o <= 1'b0;
       txrec_o <= '0;
       tx_written_o <= '0;
+      tx_sent_o <= '0;
       txl_ready_o <= '0;
       active <= 1'b1;
       reset_left <= 0;
@@ -266,6 +268,7 @@ module egr_link_model #(
           records.push_back(record);
           record_ids.push_back(id);
           tx_written_o[lane] <= tx_written_o[lane] + 1'b1;
+          tx_sent_o[lane] <= {tx_sent_o[lane][6:0], 1'b0};
           frames_late++;
           discarding <= 1'b0;
         end
@@ -361,6 +364,7 @@ module egr_link_model #(
           records.push_back(record);
           record_ids.push_back(id);
           tx_written_o[lane] <= tx_written_o[lane] + 1'b1;
+          tx_sent_o[lane] <= {tx_sent_o[lane][6:0], record.sent};
           copies[id].sent = record.sent;
           copies[id].egress_ts = record.egress_ts;
           frames_sent++;

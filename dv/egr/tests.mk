@@ -14,3 +14,5 @@ DUT_tb_egress_gates := mtn_egress
 DUT_tb_egress_linerate := mtn_egress
 SEEDS_tb_queue_mgr := 1 2
 DUT_tb_queue_mgr := mtn_queue_mgr
+SEEDS_tb_egress_resets_multi := 1 2 3
+DUT_tb_egress_resets_multi := mtn_egress

@@ -1,5 +1,5 @@
 // Port gate engines against a model of the gate timeline: list runs, cycle
-// boundaries, changes, extension, steps, hold, table and registers.
+// boundaries, changes, extension, steps, hold, run tables, table and registers.
 
 `timescale 1ns / 1ps
 
@@ -14,6 +14,9 @@ module tb_gate_engine;
   localparam longint INF = 64'h3FFF_FFFF_FFFF_FFFF;
   localparam longint MARGIN = 4096;
   localparam longint REMAIN_ALL = (1 << GATE_REMAIN_W) - 1;
+  localparam longint RUN_MAX = (1 << GATE_RUN_W) - 1;
+  localparam longint HOLD_EARLY = 6;
+  localparam int SETTLE_CYCLES = 12;  // run table read and blank after a new list or step
   localparam logic [31:0] INCR_FRAC = 32'hC71C71C7;
   localparam longint STEP_LEAD = 1000;
 
@@ -45,6 +48,7 @@ module tb_gate_engine;
   tbl_rsp_t tbl_rsp;
   logic init_done;
   gate_status_t [N-1:0] status;
+  gate_runs_t [N-1:0] runs;
   logic irq_change;
   time_bcast_t bcast;
 
@@ -52,6 +56,9 @@ module tb_gate_engine;
   int checks;
   int remain_checks;
   int tight_checks;
+  int long_checks;  // exact checks of a close more than eight entries ahead
+  int hold_checks;
+  int window_checks;
   int near_misses;
   int irq_count;
   int switches;  // changes that took effect in the model
@@ -73,6 +80,7 @@ module tb_gate_engine;
       .tbl_rsp_o    (tbl_rsp),
       .init_done_o  (init_done),
       .gate_status_o(status),
+      .gate_runs_o  (runs),
       .irq_change_o (irq_change)
   );
 
@@ -205,6 +213,8 @@ module tb_gate_engine;
   longint hold_advance[N];
   longint l_origin[N][MAX_LISTS];
   longint l_accept[N][MAX_LISTS];  // old cycles from here may be extended to the change
+  longint l_advance[N][MAX_LISTS];  // hold advance when the list was walked
+  longint change_written[N];  // time of the last change request
   longint l_cycle[N][MAX_LISTS];
   longint l_extension[N][MAX_LISTS];
   int l_length[N][MAX_LISTS];
@@ -236,6 +246,7 @@ module tb_gate_engine;
     bit wrap;
     id = list_count[p]++;
     l_origin[p][id] = origin;
+    l_advance[p][id] = hold_advance[p];
     l_cycle[p][id] = cycle;
     l_extension[p][id] = extension;
     l_length[p][id] = length;
@@ -381,6 +392,81 @@ module tb_gate_engine;
     end
   endfunction
 
+  // RUN TABLE MODEL
+  // Runs are walked entry by entry from the list itself, with the last entry
+  // inside the cycle lasting to the cycle end, and saturate like the table.
+  function automatic longint span_of(int p, int id, int i);
+    if (i + 1 < l_inside[p][id]) return l_offset[p][id][i+1] - l_offset[p][id][i];
+    return l_cycle[p][id] - l_offset[p][id][i];
+  endfunction
+
+  // Time from the start of entry i to the next close of gate g (RUN_MAX when
+  // it is at least that far), wrapping across the cycle end
+  function automatic longint run_from(int p, int id, int i, int g);
+    longint run;
+    int k;
+    run = 0;
+    k = i;
+    for (int n = 0; n < 2 * l_inside[p][id] + 1; n++) begin
+      if (!l_gates[p][id][k][g]) return run;
+      run += span_of(p, id, k);
+      if (run >= RUN_MAX) return RUN_MAX;
+      k = (k + 1) % l_inside[p][id];
+    end
+    return RUN_MAX;
+  endfunction
+
+  // Time from the start of entry i to the next entry that sets the hold
+  function automatic longint hold_from(int p, int id, int i);
+    longint run;
+    int k;
+    run = 0;
+    k = i;
+    for (int n = 0; n < 2 * l_inside[p][id] + 1; n++) begin
+      if (l_level[p][id][k]) return run;
+      run += span_of(p, id, k);
+      if (run >= RUN_MAX) return RUN_MAX;
+      k = (k + 1) % l_inside[p][id];
+    end
+    return RUN_MAX;
+  endfunction
+
+  function automatic void windows_of(int p, int id, output longint window[8],
+                                     output longint free[8]);
+    for (int g = 0; g < 8; g++) begin
+      window[g] = 0;
+      free[g] = 0;
+      for (int i = 0; i < l_inside[p][id]; i++) begin
+        longint run;
+        longint hold;
+        longint limit;
+        if (!l_gates[p][id][i][g]) continue;
+        run = run_from(p, id, i, g);
+        if (run > window[g]) window[g] = run;
+        if (l_level[p][id][i]) continue;
+        hold = hold_from(p, id, i);
+        limit = (hold == RUN_MAX) ? RUN_MAX :
+            (hold > l_advance[p][id] + HOLD_EARLY) ? hold - l_advance[p][id] - HOLD_EARLY : 0;
+        if (limit < run) run = limit;
+        if (run > free[g]) free[g] = run;
+      end
+    end
+  endfunction
+
+  // Time from t to the next start of an entry that sets the hold, INF when
+  // none comes within 300 entries
+  function automatic longint next_hold(int p, longint t);
+    longint at;
+    if (level_at(p, t)) return 0;
+    at = t;
+    for (int n = 0; n < 300; n++) begin
+      at = next_event(p, at);
+      if (at >= INF) return INF;
+      if (level_at(p, at)) return at - t;
+    end
+    return INF;
+  endfunction
+
   // CHECKER
   // Sampled in the middle of each cycle: the gate status must be the model's
   // state at the time now shows in that cycle.
@@ -394,12 +480,84 @@ module tb_gate_engine;
   logic [15:0] epoch_seen;
   bit step_seen;  // the step was pending in the cycle before
 
-  // A new list is marked by remain 1 of its closed classes, in its first
-  // cycle or, while every class is open, in the first cycle with a closed one.
-  int mark_window[N];  // cycles around the model's switch
-  bit mark_wait[N];  // switched, and no cycle with a closed class since
-  bit mark_seen[N];
-  int marks;
+  // The time to the next hold rise is never above the model's, and exact
+  // when settled with no change pending.
+  function automatic void check_hold_remain(int p, bit settled, longint entry_left);
+    longint truth;
+    longint got;
+    if (!enabled[p] || effective[p] < 0 || status[p].hold || hold_settle[p] > 0) return;
+    if (hold_at(p, now_ns, hold_advance[p] + HOLD_EARLY)) return;
+    truth = next_hold(p, now_ns);
+    if (truth != INF) truth = truth - hold_advance[p] - HOLD_EARLY;
+    if (step_pending && step_seen && step_at - now_ns < truth) truth = step_at - now_ns;
+    got = runs[p].hold_limited ? longint'(runs[p].hold_remain) : INF;
+    hold_checks++;
+    if (got != INF && got != REMAIN_ALL && truth != INF && got > truth) begin
+      errors++;
+      if (errors < 60) $error("port %0d at %0d ns: hold remain %0d above %0d", p, now_ns, got,
+                              truth);
+    end
+    if ((got == INF || got == REMAIN_ALL) && truth < REMAIN_ALL) begin
+      errors++;
+      if (errors < 60) $error("port %0d at %0d ns: no hold limit, hold in %0d", p, now_ns, truth);
+    end
+    if (settled && pending[p] < 0 && truth != INF && got != INF) begin
+      longint floor_value;
+      floor_value = truth;
+      if (entry_left + RUN_MAX - hold_advance[p] - HOLD_EARLY < floor_value)
+        floor_value = entry_left + RUN_MAX - hold_advance[p] - HOLD_EARLY;
+      if (got + 4 < floor_value && got != REMAIN_ALL) begin
+        errors++;
+        if (errors < 60) $error("port %0d at %0d ns: hold remain %0d below %0d", p, now_ns, got,
+                                floor_value);
+      end
+    end
+  endfunction
+
+  // Window figures: the larger of the running list's and, once its table is
+  // built, the pending list's. Without a running list there are none.
+  function automatic void check_windows(int p);
+    longint window[8];
+    longint free[8];
+    bit known;
+    if (!enabled[p] || changing[p] || quiet[p] <= SETTLE_CYCLES || step_pending) return;
+    if (pending[p] >= 0 && now_ns <= change_written[p] + 2000) return;
+    known = 0;
+    for (int g = 0; g < 8; g++) begin
+      window[g] = 0;
+      free[g] = 0;
+    end
+    for (int k = 0; k < 2; k++) begin
+      int id;
+      longint w[8];
+      longint f[8];
+      id = (k == 0) ? effective[p] : pending[p];
+      if (id < 0 || effective[p] < 0) continue;
+      known = 1;
+      windows_of(p, id, w, f);
+      for (int g = 0; g < 8; g++) begin
+        if (w[g] > window[g]) window[g] = w[g];
+        if (f[g] > free[g]) free[g] = f[g];
+      end
+    end
+    window_checks++;
+    if (runs[p].windows_known !== known) begin
+      errors++;
+      if (errors < 60) $error("port %0d at %0d ns: windows known %0b", p, now_ns,
+                              runs[p].windows_known);
+      return;
+    end
+    if (!known) return;
+    for (int g = 0; g < 8; g++) begin
+      if (longint'(runs[p].window[g]) != window[g] || longint'(runs[p].free_window[g]) != free[g])
+      begin
+        errors++;
+        if (errors < 60) $error("port %0d gate %0d at %0d ns: windows %0d %0d, model %0d %0d", p,
+                                g, now_ns, runs[p].window[g], runs[p].free_window[g], window[g],
+                                free[g]);
+      end
+    end
+  endfunction
 
   always @(negedge clk) begin
     if (epoch !== epoch_seen) begin
@@ -419,44 +577,6 @@ module tb_gate_engine;
           pending[p] = -1;
           quiet[p] = 0;
           switched_now = 1'b1;
-          mark_window[p] = 3;
-          mark_wait[p] = 1'b1;
-          mark_seen[p] = 1'b0;
-        end
-        begin
-          bit marked;
-          bit allowed;
-          marked = 1'b0;
-          for (int g = 0; g < 8; g++) begin
-            if (status[p].open[g] === 1'b0 && status[p].remain[g] !== '0) begin
-              marked = 1'b1;
-              if (status[p].remain[g] !== 1) begin
-                errors++;
-                if (errors < 60) $error("port %0d gate %0d at %0d ns: closed with remain %0d",
-                                        p, g, now_ns, status[p].remain[g]);
-              end
-            end
-          end
-          allowed = mark_window[p] > 0 || mark_wait[p] ||
-              (pending[p] >= 0 && now_ns + 3 >= l_origin[p][pending[p]]);
-          if (marked) begin
-            marks++;
-            mark_seen[p] = 1'b1;
-            if (!allowed) begin
-              errors++;
-              if (errors < 60) $error("port %0d at %0d ns: new list mark with no change", p,
-                                      now_ns);
-            end
-          end
-          if (mark_window[p] > 0) begin
-            mark_window[p]--;
-          end else if (mark_wait[p] && status[p].open !== 8'hff) begin
-            mark_wait[p] = 1'b0;
-            if (!mark_seen[p]) begin
-              errors++;
-              if (errors < 60) $error("port %0d at %0d ns: new list not marked", p, now_ns);
-            end
-          end
         end
         want = gates_at(p, now_ns);
         checks++;
@@ -493,7 +613,14 @@ module tb_gate_engine;
           longint ahead[8];
           int passed[8];
           longint bound;
+          longint entry_left;
+          bit settled;
           closes(p, now_ns, ahead, passed);
+          entry_left = next_event(p, now_ns) - now_ns;
+          // Exact from the run tables once the table read has settled, also
+          // across a pending change whose table has been built.
+          settled = !step_pending && quiet[p] > SETTLE_CYCLES && !changing[p] &&
+              (pending[p] < 0 || now_ns > change_written[p] + 2000);
           for (int g = 0; g < 8; g++) begin
             longint got;
             got = longint'(status[p].remain[g]);
@@ -507,24 +634,29 @@ module tb_gate_engine;
               if (errors < 60) $error("port %0d gate %0d at %0d ns: remain %0d above %0d", p, g,
                                       now_ns, got, bound);
             end
-            // exact while nothing is pending and the close is in the lookahead
-            if (!step_pending && pending[p] < 0 && quiet[p] > 20 && passed[g] <= 6 &&
-                !changing[p]) begin
+            if (settled) begin
+              longint floor_value;
               tight_checks++;
-              if (bound == INF && l_open[p][effective[p]][g]) begin
+              if (passed[g] > 8) long_checks++;
+              floor_value = bound;
+              // a run past the saturation counts as ending there
+              if (entry_left + RUN_MAX < floor_value) floor_value = entry_left + RUN_MAX;
+              if (bound == INF && pending[p] < 0 && l_open[p][effective[p]][g]) begin
                 if (got != REMAIN_ALL) begin
                   errors++;
                   if (errors < 60) $error("port %0d gate %0d at %0d ns: remain %0d, never closes",
                                           p, g, now_ns, got);
                 end
-              end else if (bound != INF && got + 4 < bound) begin
+              end else if (floor_value != INF && got + 4 < floor_value && got != REMAIN_ALL) begin
                 errors++;
                 if (errors < 60) $error("port %0d gate %0d at %0d ns: remain %0d below %0d", p, g,
-                                        now_ns, got, bound);
+                                        now_ns, got, floor_value);
               end
             end
           end
+          check_hold_remain(p, settled, entry_left);
         end
+        if ((now_ns % 11) == 0) check_windows(p);
       end
       if (switched_now) switches++;
     end
@@ -592,6 +724,7 @@ module tb_gate_engine;
     end
     changing[p] = 1;
     written = now_ns;
+    if (!expect_refusal) change_written[p] = written;
     // The engine takes now one to three cycles after the write.
     for (longint floor = written + MARGIN; floor <= written + MARGIN + 12; floor++) begin
       longint want;
@@ -996,6 +1129,45 @@ module tb_gate_engine;
     end
   endtask
 
+  // Gates open for many more entries than the lookahead holds, closes
+  // across the cycle end, a class open only under hold and a hold advance
+  // that cuts the free windows.
+  task automatic long_runs();
+    logic [7:0] gates;
+    logic [1:0] op;
+    longint sum;
+    reg_write(0, HOLD_ADVANCE, 150);
+    hold_advance[0] = 150;
+    sum = 0;
+    for (int i = 0; i < 40; i++) begin
+      longint interval;
+      interval = 200 + longint'($urandom_range(0, 400));
+      gates = 8'h00;
+      gates[0] = (i != 39);  // open 39 entries, closed in the last
+      gates[1] = (i < 5) || (i > 30);  // open across the cycle end
+      gates[2] = 1'b1;  // never closed
+      gates[3] = (i % 20) != 7;
+      gates[4] = (i >= 10 && i < 14);  // open only under the hold
+      gates[5] = (i >= 20 && i < 28);
+      gates[6] = 1'($urandom_range(0, 1));
+      gates[7] = (i > 2);
+      op = (i == 9) ? 2'd1 : (i == 14) ? 2'd2 : (i == 25) ? 2'd1 : (i == 27) ? 2'd2 : 2'd0;
+      write_entry(0, i, gates, op, interval);
+      sum += interval;
+    end
+    program_admin(0, 0, sum, 0, 40);
+    config_change(0, 0, sum, 0, 40);
+    wait_ns(3 * sum + 20_000);
+    step_time(777_777);
+    wait_ns(2 * sum);
+    // the same list again with the cycle cut short, as a pending change
+    program_admin(0, 0, sum - 100, 300, 40);
+    config_change(0, 0, sum - 100, 300, 40);
+    wait_ns(3 * sum + 20_000);
+    reg_write(0, HOLD_ADVANCE, 0);
+    hold_advance[0] = 0;
+  endtask
+
   task automatic long_list();
     // all 256 entries on port 1, with a step into the middle of it
     longint sum;
@@ -1035,6 +1207,7 @@ module tb_gate_engine;
       quiet[p] = 0;
       changing[p] = 0;
       hold_settle[p] = 0;
+      change_written[p] = 0;
     end
     step_point = 0;
     rst_n = 1'b0;
@@ -1057,6 +1230,8 @@ module tb_gate_engine;
     step_into_extension();
     short_cut_entry();
     $display("%0t: directed steps done, %0d errors", $time, errors);
+    long_runs();
+    $display("%0t: long runs done, %0d errors", $time, errors);
     long_list();
     $display("%0t: long list done, %0d errors", $time, errors);
     random_run(30);
@@ -1070,13 +1245,18 @@ module tb_gate_engine;
       errors++;
       $error("%0d change interrupts for %0d changes", irq_count, switches);
     end
-    if (switches > 0 && marks == 0) begin
+    $display("checks %0d, remain checks %0d (%0d tight, %0d past eight entries), near misses %0d",
+             checks, remain_checks, tight_checks, long_checks, near_misses);
+    $display("steps %0d, changes %0d, hold checks %0d, window checks %0d", steps_taken, irq_count,
+             hold_checks, window_checks);
+    if (long_checks < 1000) begin
       errors++;
-      $error("no new list mark in %0d changes", switches);
+      $error("too few exact checks of a close past eight entries");
     end
-    $display("checks %0d, remain checks %0d (%0d tight), near misses %0d, steps %0d, changes %0d",
-             checks, remain_checks, tight_checks, near_misses, steps_taken, irq_count);
-    $display("new list marks %0d", marks);
+    if (window_checks < 1000 || hold_checks < 1000) begin
+      errors++;
+      $error("too few window or hold checks");
+    end
     $display("worst gate change error outside the step windows: %0d ns", worst_error_ns);
     if (tight_checks < 1000) begin
       errors++;

@@ -19,6 +19,8 @@ module sched_bench #(
   localparam int unsigned SCENARIO_DR10 = 3;
   localparam int unsigned SCENARIO_SR1 = 4;
   localparam int unsigned SCENARIO_RUN = 5;
+  localparam int unsigned SCENARIO_WINDOWS = 6;
+  localparam int unsigned SCENARIO_CHANGE = 7;
   localparam int unsigned N_LANES = 2 * N_LINE + 1;
   localparam int unsigned N_QENTRIES = 1024;
   localparam int unsigned N_CELLS = 4096;
@@ -26,8 +28,11 @@ module sched_bench #(
   localparam longint WATCHDOG = 12_000_000;
   localparam logic [31:0] INCR_FRAC = 32'hC71C71C7;
   localparam longint STEP_LEAD = 1000;
-  localparam longint SETTLE_CYCLES = 72;  // remain may miss a change request this long
-  localparam longint REFILL_CYCLES = 16;  // remain may be low after a change or step
+  localparam longint SETTLE_CYCLES = 8;  // remain may miss a change request this long
+  localparam longint EXACT_CYCLES = 10;  // remain is 0 for 8 cycles of a new list or after a step
+  localparam longint WALK_CYCLES = 560;  // run table walk of a new list, 2 x 256 + 16 at most
+  localparam longint RUN_SATURATION = (1 << 20) - 1;  // a run past the current entry, ns
+  localparam longint REMAIN_HORIZON = 64'd17_000_000;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -170,6 +175,9 @@ module sched_bench #(
       .mm_hold_o        (mm_hold),
       .gate_status_i    (gate_status),
       .tx_flush_i       ('0),
+      .tx_written_valid_i(1'b0),
+      .tx_written_i     ('0),
+      .tx_sent_i        ('0),
       .txrec_valid_i    (txrec_valid),
       .txrec_i          (txrec),
       .txrec_ready_o    (txrec_ready),
@@ -188,6 +196,7 @@ module sched_bench #(
       .host_ready_i     (1'b1),
       .sev_valid_o      (sev_valid),
       .sev_o            (sev),
+      .sev_ready_i      (1'b1),
       .tsev_valid_o     (tsev_valid),
       .tsev_o           (tsev),
       .tbl_req_i        (tbl_req),
@@ -237,8 +246,14 @@ module sched_bench #(
     if (!gates[p].gates[c]) return 0;
     if (cache_dirty[p]) begin
       for (int k = 0; k < NUM_CLASSES; k++) begin
-        close_cache[p][k]   = gates[p].next_close(k, master_ns, 64'd17_000_000);
-        entries_cache[p][k] = gates[p].entries_ahead;
+        // a class open in every entry of a running list closes only at a change
+        if (gates[p].running && !gates[p].pending && longest_open(gates[p].oper, k) == NEVER) begin
+          close_cache[p][k]   = NEVER;
+          entries_cache[p][k] = 0;
+        end else begin
+          close_cache[p][k]   = gates[p].next_close(k, master_ns, REMAIN_HORIZON);
+          entries_cache[p][k] = gates[p].entries_ahead;
+        end
       end
       cache_dirty[p] = 1'b0;
     end
@@ -390,17 +405,26 @@ module sched_bench #(
     end
   endfunction
 
-  // remain never above the time to the next close or possible close
+  // remain never above the time to the next close or possible close, and
+  // exact but for the run table saturation, the first cycles of a new list
+  // or after a step, and the walk of a pending list
   function automatic void check_remain(int p);
     for (int c = 0; c < NUM_CLASSES; c++) begin
       longint truth;
       longint reported;
+      longint floor_ns;
+      longint entry_end;
       if (!observed[p].open[c] || !gates[p].gates[c] || cycle < step_command_cycle + 4 ||
           cycle < last_request_cycle[p] + SETTLE_CYCLES)
         continue;
       truth = remain_limit(p, c);
       reported = longint'(observed[p].remain[c]);
       remain_checks++;
+      entry_end = gates[p].entry_end;
+      if (gates[p].next_start < entry_end) entry_end = gates[p].next_start;
+      floor_ns = truth;
+      if (entry_end != NEVER && entry_end - master_ns + RUN_SATURATION < floor_ns)
+        floor_ns = entry_end - master_ns + RUN_SATURATION;
       if (observed[p].remain[c] == '1) begin
         if (truth != NEVER && truth < longint'(1 << GATE_REMAIN_W) - 1 - 10)
           fail($sformatf(
@@ -417,12 +441,12 @@ module sched_bench #(
              truth
              ));
         if (remain_failures == 1) dump_model(p);
-      end else if (truth != NEVER && reported + 6 < truth && entries_cache[p][c] <= 7 &&
-                   !gates[p].pending && !step_pending && cycle > step_cycle + REFILL_CYCLES &&
-                   cycle > last_request_cycle[p] + 310 && !recent_change(
-              REFILL_CYCLES
+      end else if (reported + 6 < floor_ns && floor_ns < longint'(1 << GATE_REMAIN_W) - 1 - 10 &&
+                   !step_pending && cycle > step_cycle + EXACT_CYCLES &&
+                   cycle > last_request_cycle[p] + WALK_CYCLES &&
+                   cycle > change_write_cycle[p] + WALK_CYCLES && !recent_change(
+              EXACT_CYCLES
           )) begin
-        // a close within the lookahead of eight entries is reported exactly
         remain_failures++;
         fail($sformatf(
              "port %0d class %0d: remain %0d at %0d, close in %0d ns, %0d entries ahead (%0d cycles after a step)",
@@ -479,7 +503,8 @@ module sched_bench #(
       change = gates[p].hold_log.pop_front();
       levels[p].push_back('{at: change.at, level: change.hold});
     end
-    if (!step_window) hold_history[p].push_back('{at: master_ns, hold: mm_hold[p]});
+    if (!step_window && cycle >= hold_quiet_until[p])
+      hold_history[p].push_back('{at: master_ns, hold: mm_hold[p]});
     else hold_history[p].delete();
     while (hold_history[p].size() != 0 &&
            hold_history[p][0].at + hold_advance[p] + 9 <= master_ns) begin
@@ -575,80 +600,41 @@ module sched_bench #(
   end
 
   // BUFFER STAND-IN
-  typedef struct {
-    cell_t cell_index;
-    lane_t lane;
-    int unsigned index;
-  } read_t;
-
-  read_t reads[longint];
   logic [127:0] cell_words[int unsigned];
   cell_t cell_link[int unsigned];
   int unsigned frame_cells[int unsigned][$];  // head cell to its cells
   int unsigned free_cells[$];
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      rd_slot <= 1'b0;
-      rd_word_valid <= 1'b0;
+  function automatic bit read_slots_on();
+    return 1'b1;
+  endfunction
+
+  function automatic void check_read();
+  endfunction
+
+  function automatic void take_release();
+    if (!frame_cells.exists(rel.head)) begin
+      fail($sformatf("release of unknown frame %0d", rel.head));
     end else begin
-      rd_slot <= (cycle % 4 == 0);
-      if (rd_req_valid) begin
-        if (!rd_slot) fail("read request outside a read slot");
-        for (int k = 0; k < 4; k++) begin
-          read_t r;
-          r.cell_index = rd_req_cell;
-          r.lane = rd_req_lane;
-          r.index = k;
-          reads[cycle+READ_LATENCY-1+k] = r;
-        end
-      end
-      rd_word_valid <= 1'b0;
-      if (reads.exists(cycle)) begin
-        read_t r;
-        r = reads[cycle];
-        reads.delete(cycle);
-        rd_word_valid <= 1'b1;
-        rd_word_lane <= r.lane;
-        rd_word_index <= 2'(r.index);
-        rd_word <= cell_words.exists(
-            r.cell_index * 4 + r.index
-        ) ? cell_words[r.cell_index*4+r.index] : 'x;
-        rd_next <= (r.index == 0) ? cell_link[r.cell_index] : 'x;
-      end
-      if (rel_valid) begin
-        if (!frame_cells.exists(rel.head)) begin
-          fail($sformatf("release of unknown frame %0d", rel.head));
-        end else begin
-          for (int i = 0; i < frame_cells[rel.head].size(); i++)
-          free_cells.push_back(frame_cells[rel.head][i]);
-          frame_cells.delete(rel.head);
-        end
-      end
+      for (int i = 0; i < frame_cells[rel.head].size(); i++)
+      free_cells.push_back(frame_cells[rel.head][i]);
+      frame_cells.delete(rel.head);
     end
-  end
+  endfunction
+
+  function automatic bit enqueue_now();
+    return 1'b1;
+  endfunction
+
+`include "egr_store_stand_in.svh"
 
   // FRAME SOURCE
-  enqueue_t enq_pending[$];
   logic [MAX_LINE-1:0][NUM_CLASSES-1:0] lane_preempt = '0;
   logic [MAX_LINE-1:0][NUM_CLASSES-1:0] traffic = '0;  // classes kept loaded
   int unsigned backlog = 2;
   int unsigned min_length = 60;
   int unsigned max_length = 1518;
   bit source_on = 1'b0;
-
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      enq_valid <= 1'b0;
-    end else begin
-      enq_valid <= 1'b0;
-      if (enq_pending.size() != 0) begin
-        enq_valid <= 1'b1;
-        enq <= enq_pending.pop_front();
-      end
-    end
-  end
 
   // One copy of a new frame to a port and class. Returns 0 when the buffer
   // is short of cells.
@@ -749,33 +735,9 @@ module sched_bench #(
         outstanding--;
       end else if (sev.kind == STAT_EGRESS_DROP) begin
         if (sev.reason == DROP_TOO_LONG) begin
-          longint window;
-          longint need;
-          int unsigned port;
-          port = copies[id].port;
-          window = gates[port].longest_window(copies[id].tclass);
-          need = admission_ns(
-            port,
-            copies[id].wire_length,
-            copies[id].preempt,
-            preempt_active[port] && !preempt_toggled[port]
-          );
           too_long_count++;
-          too_long_of[port]++;
-          if (too_long_exact[port] && (window == NEVER || window > need + 20))
-            fail($sformatf(
-                 "copy %0d port %0d class %0d (%0d bytes, needs %0d ns) dropped as too long, longest window %0d ns",
-                 id,
-                 port,
-                 copies[id].tclass,
-                 copies[id].wire_length,
-                 need,
-                 window
-                 ));
-          if (too_long_exact[port] && (window == NEVER || window > need + 20) &&
-              too_long_failures++
-              == 0)
-            dump_model(port);
+          too_long_of[copies[id].port]++;
+          judge_drop(id);
         end else begin
           fail($sformatf("copy %0d: drop reason %s", id, sev.reason.name()));
         end
@@ -789,21 +751,10 @@ module sched_bench #(
   end
 
   // REGISTER ACCESS
-  task automatic reg_write(logic [15:0] addr, logic [31:0] data);
-    @(posedge clk);
-    reg_req <= '{valid: 1'b1, write: 1'b1, addr: addr, wdata: data, wstrb: 4'hf};
-    @(posedge clk iff reg_rsp.ready);
-    if (reg_rsp.error) fail($sformatf("register write %h refused", addr));
-    reg_req <= '0;
-  endtask
-
   task automatic egress_read(logic [15:0] addr, output logic [31:0] data);
-    @(posedge clk);
-    reg_req <= '{valid: 1'b1, write: 1'b0, addr: addr, wdata: '0, wstrb: 4'hf};
-    @(posedge clk iff reg_rsp.ready);
-    data = reg_rsp.rdata;
-    if (reg_rsp.error) fail($sformatf("register read %h refused", addr));
-    reg_req <= '0;
+    logic error;
+    reg_read(addr, data, error);
+    if (error) fail($sformatf("register read %h refused", addr));
   endtask
 
   task automatic set_lanes(int unsigned port, logic [7:0] map);
@@ -825,6 +776,7 @@ module sched_bench #(
         wdata: data,
         wstrb: 4'hf
     };
+    if (write && offset == 8'h24) change_write_cycle[port] = cycle;
     do @(negedge clk); while (!gate_reg_rsp.ready);
     taken_ns = dut_ns;
     rdata = gate_reg_rsp.rdata;
@@ -882,38 +834,17 @@ module sched_bench #(
 
   task automatic set_hold_advance(int unsigned port, longint advance);
     longint unused;
+    // samples taken under the old advance are not checked against the new one
     hold_advance[port] = advance;
+    hold_history[port].delete();
+    hold_quiet_until[port] = cycle + 1_000_000;
     if (!EXTERNAL) gate_write(port, 8'h20, 32'(advance), unused);
+    hold_quiet_until[port] = cycle + 8;
   endtask
 
-  // Windows of the busiest class in one cycle of a list
-  function automatic int unsigned windows_of(gate_config_t list);
-    int unsigned most;
-    int unsigned count_inside;
-    most = 0;
-    count_inside = entries_inside(list);
-    for (int c = 0; c < NUM_CLASSES; c++) begin
-      int unsigned count;
-      count = 0;
-      for (int unsigned i = 0; i < count_inside; i++) begin
-        logic previous;
-        previous = (i == 0) ? list.entries[count_inside-1].states[c] : list.entries[i-1].states[c];
-        if (list.entries[i].states[c] && !previous) count++;
-      end
-      if (count > most) most = count;
-    end
-    return most;
-  endfunction
-
-  // ADMIT of the port: addFragSize 0 as the link model cuts, and a drop
-  // only after a miss in every window of the old and the new list
+  // ADMIT of the port: the addFragSize that the link model cuts with
   task automatic set_admit(int unsigned port, gate_config_t list);
-    int unsigned windows;
-    windows = windows_of(list);
-    if (gates[port].running && windows_of(gates[port].oper) > windows)
-      windows = windows_of(gates[port].oper);
-    too_long_exact[port] = (windows + 1 <= 15);
-    reg_write(16'h0A40 + 16'(4 * port), {24'h0, 4'((windows + 1 > 15) ? 15 : windows + 1), 4'h0});
+    reg_write(16'h0A40 + 16'(4 * port), 32'(frag_k[port]));
   endtask
 
   // The list goes to the admin registers and table of the DUT and to the
@@ -996,38 +927,12 @@ module sched_bench #(
     wait_drained(limit);
   endtask
 
-  // Window in which a copy can start. MAC tx starts no preemptable frame
-  // while a hold is in effect, so with preemption active only the hold-free
-  // part of an open gate counts.
-  function automatic longint usable_window(int unsigned id);
-    int unsigned port;
-    port = copies[id].port;
-    if (copies[id].preempt && preempt_active[port])
-      return gates[port].longest_free_window(copies[id].tclass, hold_advance[port]);
-    return gates[port].longest_window(copies[id].tclass);
-  endfunction
-
-  // A copy whose class is open only while a hold is in effect stays queued
-  // under the running list.
-  function automatic bit stranded(int unsigned id);
-    return copies[id].state == COPY_QUEUED && !gates[copies[id].port].pending &&
-        usable_window(id) == 0;
-  endfunction
-
-  function automatic bit only_stranded_left();
-    foreach (copies[id]) if (copies[id].state != COPY_DONE && !stranded(id)) return 1'b0;
-    return 1'b1;
-  endfunction
-
   task automatic wait_drained(longint limit);
     longint start;
     source_on = 1'b0;
     start = cycle;
     while ((outstanding != 0 || enq_pending.size() != 0) && (cycle - start < limit)) begin
       @(posedge clk);
-      if (outstanding != 0 && enq_pending.size() == 0 && (cycle - start) % 4096 == 0 &&
-          only_stranded_left())
-        break;
     end
     repeat (200) @(posedge clk);
   endtask
@@ -1310,6 +1215,8 @@ module sched_bench #(
     drain_open(1_500_000);
   endtask
 
+  `include "sched_cases.svh"
+
   // REPORT
   int unsigned irq_count = 0;
   always @(posedge clk) if (rst_n && irq_gate_change) irq_count++;
@@ -1354,35 +1261,23 @@ module sched_bench #(
 
 
 
-  int unsigned stranded_count = 0;
-
   task automatic report();
     foreach (copies[id]) begin
-      if (copies[id].state != COPY_DONE && usable_window(id) == 0) begin
-        if (stranded(id)) stranded_count++;
-        else
-          fail($sformatf(
-               "copy %0d of port %0d class %0d, open only while a hold is in effect, left its queue (%s, %0d late returns)",
-               id,
-               copies[id].port,
-               copies[id].tclass,
-               copies[id].state.name(),
-               copies[id].late_returns
-               ));
-      end else if (copies[id].state != COPY_DONE)
+      if (copies[id].state != COPY_DONE)
         fail($sformatf(
-             "copy %0d of port %0d class %0d (%0d bytes, needs %0d ns, longest window %0d ns) never finished (%s, %0d late returns)",
+             "copy %0d of port %0d class %0d (%0d bytes, lane %0d, needs %0d ns, %0d ns to spare) never finished (%s, %0d late returns)",
              id,
              copies[id].port,
              copies[id].tclass,
              copies[id].wire_length,
+             copies[id].preempt,
              admission_ns(
                  copies[id].port,
                  copies[id].wire_length,
                  copies[id].preempt,
                  preempt_active[copies[id].port]
              ),
-             usable_window(id),
+             copy_slack(id, 1'b1),
              copies[id].state.name(),
              copies[id].late_returns
              ));
@@ -1390,7 +1285,8 @@ module sched_bench #(
     $display("%s: %0d copies, %0d sent, %0d late, %0d forced late, %0d too long, %0d late express",
              NAME, copies.size(), sent_count, late_count, forced_late_count, too_long_count,
              express_late);
-    $display("%s: %0d copies left queued under a hold", NAME, stranded_count);
+    $display("%s: %0d too-long drops judged, %0d near a change or step not judged, %0d head checks",
+             NAME, drops_judged, drops_unjudged, heads_checked);
     $display("%s: %0d end checks, %0d latest start checks, smallest margin to a close %0.1f ns",
              NAME, end_checks, latest_checks, worst_end_margin);
     $display("%s: %0d cycles, time %0d ns", NAME, cycle, master_ns);
@@ -1415,7 +1311,10 @@ module sched_bench #(
       last_request_cycle[p] = -100_000;
       late_returns_of[p] = 0;
       too_long_of[p] = 0;
-      too_long_exact[p] = 1'b0;
+      frag_k[p] = 0;
+      service_exact[p] = 1'b0;
+      windows_changed[p] = 0;
+      window_valid[p] = 1'b0;
       preempt_toggled[p] = 1'b0;
       for (int c = 0; c < NUM_CLASSES; c++) in_flight[p][c] = 0;
       byte_ns[p] = (p < N_GMII) ? 8.0 : 0.8;
@@ -1440,10 +1339,15 @@ module sched_bench #(
       SCENARIO_DR10: dr10_run();
       SCENARIO_SR1: sr1_run();
       SCENARIO_RUN: long_run();
+      SCENARIO_WINDOWS: windows_run();
+      SCENARIO_CHANGE: change_run();
       default: fail("unknown scenario");
     endcase
 
     check_registers();
+    // express load in the other runs may delay a preemptable copy past its
+    // latest start in cycle after cycle
+    if (SCENARIO == SCENARIO_WINDOWS) check_late_loops();
     report();
     if (errors == 0) $display("PASS %s", NAME);
     else $error("%s: %0d errors", NAME, errors);

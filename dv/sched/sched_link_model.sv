@@ -24,8 +24,9 @@ module sched_link_model #(
   import sched_model_pkg::*;
   import sched_tb_pkg::*;
 
-  localparam int unsigned MIN_FRAGMENT = 64;  // bytes of a fragment with its mCRC
+  localparam int unsigned LAST_FRAGMENT = 64;  // shortest last fragment with its FCS
   localparam int unsigned HOLD_DELAY = 6;  // core cycles of the hold synchronizer
+  localparam longint REQUEST_BLIND_CYCLES = 1300;  // preemptable path bound and the read
   localparam int unsigned PREAMBLE = 8;
   localparam int unsigned IFG = 12;
 
@@ -176,6 +177,8 @@ module sched_link_model #(
         forced_late_count++;
       end else begin
         late_count++;
+        if (!step_window && cycle > change_write_cycle[PORT] + 3 * REQUEST_BLIND_CYCLES)
+          loop_returns[id] = loop_returns.exists(id) ? loop_returns[id] + 1 : 1;
         // a copy behind another of its queue may take that one's latest start
         if (l == 0 && !step_window && copies[id].latest.epoch == epoch && !copies[id].behind) begin
           express_late++;
@@ -327,14 +330,16 @@ module sched_link_model #(
               fail($sformatf("copy %0d: side bits above the latest start", id));
             copies[id].latest = latest;
             copies[id].latest_ns = latest.valid ? latest_to_ns(latest) : NEVER;
-            // a copy selected before a change request keeps the old list's limit
-            if (latest.valid && !step_window && cycle > last_request_cycle[PORT] + 720) begin
+            // A copy selected while a change is pending takes the list in force
+            // at its start. Copies selected before a step and read after it,
+            // behind a hold, carry the old epoch and are late at the MAC, and
+            // copies selected before a request know only the old list.
+            if (latest.valid && !step_window && latest.epoch == epoch &&
+                cycle > change_write_cycle[PORT] + REQUEST_BLIND_CYCLES &&
+                !(l == 1 && preempt_toggled[PORT])) begin
               longint close;
               real need;
               latest_checks++;
-              if (latest.epoch != epoch)
-                fail($sformatf(
-                     "copy %0d: latest start epoch %0d, time epoch %0d", id, latest.epoch, epoch));
               close = close_for(PORT, copies[id].tclass);
               need = (l == 1 && preempt_active_i) ? first_fragment_ns(
                   PORT, copies[id].wire_length) : frame_ns(PORT, copies[id].wire_length);
@@ -452,8 +457,8 @@ module sched_link_model #(
             gap_left   = real'(IFG);
           end else if (preempt_active_i && (visible_head(
                   0
-              ) || hold) && fragment_sent >= real'(MIN_FRAGMENT - 4) &&
-                  frame_bytes[1] - bytes_sent[1] >= real'(MIN_FRAGMENT)) begin
+              ) || hold) && fragment_sent >= real'(min_fragment(PORT) - 4) &&
+                  frame_bytes[1] - bytes_sent[1] >= real'(LAST_FRAGMENT)) begin
             // preempted: the fragment ends with its mCRC
             if (fragments == 1 && copies[current[1]].preempt_mode)
               check_end(1, first_fragment_ns(PORT, copies[current[1]].wire_length));

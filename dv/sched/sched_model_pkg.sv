@@ -358,93 +358,123 @@ package sched_model_pkg;
 
     int unsigned entries_ahead = 0;
 
-    // Longest time a class stays open in the steady run of the oper list
-    // (NEVER when it is never closed)
+    // Longest open time of a class in the steady run of the oper list
     function longint longest_window(int c);
-      longint longest;
-      longint run;
-      longint head;
-      longint offset;
-      bit closed_somewhere;
-      bit in_head;
-      longest = 0;
-      run = 0;
-      head = 0;
-      offset = 0;
-      closed_somewhere = 1'b0;
-      in_head = 1'b1;
-      for (int unsigned i = 0; i < inside_count; i++) begin
-        longint length;
-        length = longint'(oper.entries[i].interval);
-        if (i + 1 == inside_count) length = oper.cycle - offset;
-        offset += length;
-        if (oper.entries[i].states[c]) begin
-          run += length;
-          if (in_head) head += length;
-        end else begin
-          closed_somewhere = 1'b1;
-          in_head = 1'b0;
-          if (run > longest) longest = run;
-          run = 0;
-        end
-      end
-      if (!closed_somewhere) return NEVER;
-      // a window may run from the end of one cycle into the next
-      if (run + head > longest) longest = run + head;
-      return longest;
+      if (!running) return (enabled && !gates[c]) ? 0 : NEVER;
+      return longest_open(oper, c);
     endfunction
 
-    // Longest time class c is open with no hold in effect in the steady run
-    // of the oper list, 0 when it has no such time and NEVER when it is
-    // never closed or held. The hold rises advance ns ahead of a hold entry,
-    // as the MAC sees it.
+    // Longest time a class is open with no hold in effect in the steady run
+    // of the oper list. The hold rises advance ns ahead of a hold entry.
     function longint longest_free_window(int c, longint advance);
-      longint points[$];
-      longint rises[$];  // hold entries that follow a released one
-      logic level[LIST_SIZE];
-      longint longest;
-      longint run;
-      bit bounded;
-      int unsigned index;
       if (!enabled) return NEVER;
       if (!running) return gates[c] ? NEVER : 0;
-      for (int unsigned i = 0; i < inside_count; i++) level[i] = level_at(oper, i);
-      for (int k = 0; k < 5; k++) begin
-        for (int unsigned i = 0; i < inside_count; i++) begin
-          longint start;
-          start = longint'(k) * oper.cycle + offsets[i];
-          if (k < 4) points.push_back(start);
-          if (level[i] && !level[(i == 0) ? inside_count - 1 : i - 1]) begin
-            rises.push_back(start);
-            points.push_back(start - advance);
-          end
-        end
-      end
-      points.push_back(3 * oper.cycle);
-      points = points.find(x) with (x >= 0 && x <= 3 * oper.cycle);
-      points.sort();
-      longest = 0;
-      run = 0;
-      bounded = 1'b0;
-      for (int j = 0; j + 1 < points.size(); j++) begin
-        longint middle;
-        bit free;
-        if (points[j+1] == points[j]) continue;
-        middle = (points[j] + points[j+1]) / 2;
-        index = entry_at(oper, middle % oper.cycle);
-        free = oper.entries[index].states[c] && !level[index];
-        foreach (rises[r]) if (rises[r] > middle && rises[r] - advance <= middle) free = 1'b0;
-        if (free) begin
-          run += points[j+1] - points[j];
-          if (run > longest) longest = run;
-        end else begin
-          bounded = 1'b1;
-          run = 0;
-        end
-      end
-      return bounded ? longest : NEVER;
+      return longest_free(oper, c, advance);
     endfunction
   endclass
+
+  // WINDOWS OF A LIST
+  // Length of each entry inside the cycle, the last one cut or stretched to
+  // the cycle end
+  function automatic longint inside_length(gate_config_t list, int unsigned index);
+    longint offset;
+    offset = 0;
+    for (int unsigned i = 0; i < index; i++) offset += longint'(list.entries[i].interval);
+    if (index + 1 == entries_inside(list)) return list.cycle - offset;
+    return longint'(list.entries[index].interval);
+  endfunction
+
+  // Longest time class c stays open in the steady run of a list, runs that
+  // wrap across the cycle end included. NEVER when it never closes.
+  function automatic longint longest_open(gate_config_t list, int c);
+    longint longest;
+    longint run;
+    longint head;
+    longint offset;
+    bit closed_somewhere;
+    bit in_head;
+    int unsigned inside_count;
+    longest = 0;
+    run = 0;
+    head = 0;
+    offset = 0;
+    closed_somewhere = 1'b0;
+    in_head = 1'b1;
+    inside_count = entries_inside(list);
+    for (int unsigned i = 0; i < inside_count; i++) begin
+      longint length;
+      length = longint'(list.entries[i].interval);
+      if (i + 1 == inside_count) length = list.cycle - offset;
+      offset += length;
+      if (list.entries[i].states[c]) begin
+        run += length;
+        if (in_head) head += length;
+      end else begin
+        closed_somewhere = 1'b1;
+        in_head = 1'b0;
+        if (run > longest) longest = run;
+        run = 0;
+      end
+    end
+    if (!closed_somewhere) return NEVER;
+    if (run + head > longest) longest = run + head;
+    return longest;
+  endfunction
+
+  // Longest time class c is open with no hold in effect in the steady run of
+  // a list, the hold rising advance ns ahead of each hold entry. 0 when it
+  // has no such time, NEVER when it is never closed nor held.
+  function automatic longint longest_free(gate_config_t list, int c, longint advance);
+    longint points[$];
+    longint rises[$];
+    longint offsets[LIST_SIZE+1];
+    logic level[LIST_SIZE];
+    longint longest;
+    longint run;
+    bit bounded;
+    int unsigned inside_count;
+    inside_count = entries_inside(list);
+    offsets[0] = 0;
+    for (int unsigned i = 0; i < inside_count; i++) begin
+      level[i] = level_at(list, i);
+      offsets[i+1] = offsets[i] + longint'(list.entries[i].interval);
+    end
+    for (int k = 0; k < 5; k++) begin
+      for (int unsigned i = 0; i < inside_count; i++) begin
+        longint start;
+        start = longint'(k) * list.cycle + offsets[i];
+        if (k < 4) points.push_back(start);
+        if (level[i] && !level[(i == 0) ? inside_count - 1 : i - 1]) begin
+          rises.push_back(start);
+          points.push_back(start - advance);
+        end
+      end
+    end
+    points.push_back(3 * list.cycle);
+    points = points.find(x) with (x >= 0 && x <= 3 * list.cycle);
+    points.sort();
+    longest = 0;
+    run = 0;
+    bounded = 1'b0;
+    for (int j = 0; j + 1 < points.size(); j++) begin
+      longint middle;
+      bit free;
+      int unsigned index;
+      if (points[j+1] == points[j]) continue;
+      middle = (points[j] + points[j+1]) / 2;
+      index = entry_at(list, middle % list.cycle);
+      free = list.entries[index].states[c] && !level[index];
+      foreach (rises[r]) if (rises[r] > middle && rises[r] - advance <= middle) free = 1'b0;
+      if (free) begin
+        run += points[j+1] - points[j];
+        if (run > longest) longest = run;
+      end else begin
+        bounded = 1'b1;
+        run = 0;
+      end
+    end
+    return bounded ? longest : NEVER;
+  endfunction
 
   // RANDOM LISTS
   function automatic gate_config_t random_list(longint cycle, int unsigned length,

@@ -28,12 +28,14 @@ package sched_tb_pkg;
   // GATES
   gate_model gates[MAX_LINE];
   longint last_request_cycle[MAX_LINE];  // cycle of the last list change request
+  longint change_write_cycle[MAX_LINE] = '{default: -100_000};  // CONFIG_CHANGE written
   int unsigned late_returns_of[MAX_LINE];
   int unsigned in_flight[MAX_LINE][NUM_CLASSES];  // copies on a lane or the wire
   bit preempt_toggled[MAX_LINE];
   int unsigned too_long_of[MAX_LINE];
-  bit too_long_exact[MAX_LINE];  // the too-long count covers every window of the list
   longint hold_advance[MAX_LINE];
+  longint hold_quiet_until[MAX_LINE];  // no hold samples until this cycle
+  int unsigned frag_k[MAX_LINE];  // addFragSize of ADMIT and of the link model
 
   // Speed of each port: wire byte time in ns
   real byte_ns[MAX_LINE];
@@ -69,6 +71,7 @@ package sched_tb_pkg;
   } copy_info_t;
 
   copy_info_t copies[int unsigned];
+  int unsigned loop_returns[int unsigned];  // late returns away from steps and changes
   int unsigned next_copy_id = 1;
   int unsigned order[MAX_LINE][NUM_CLASSES][$];  // enqueue order of copies not yet done
   int unsigned outstanding = 0;
@@ -96,9 +99,14 @@ package sched_tb_pkg;
     return real'(8 + length + 4) * byte_ns[port];
   endfunction
 
+  // Bytes of the smallest fragment that is not the last, with its mCRC
+  function automatic int unsigned min_fragment(int unsigned port);
+    return 64 * (1 + frag_k[port]);
+  endfunction
+
   function automatic real first_fragment_ns(int unsigned port, int unsigned wire_length);
-    if (wire_length < 120) return frame_ns(port, wire_length);
-    return real'(8 + 60 + 4) * byte_ns[port];
+    if (wire_length + 4 < min_fragment(port) + 60) return frame_ns(port, wire_length);
+    return real'(8 + min_fragment(port)) * byte_ns[port];
   endfunction
 
   // Admission figures of the egress document: wire time of b bytes, the
@@ -108,15 +116,63 @@ package sched_tb_pkg;
     return (205 * longint'(bytes) + 255) / 256;
   endfunction
 
+  function automatic longint path_ns(int unsigned port, bit preempt_lane);
+    if (byte_ns[port] > 1.0) return preempt_lane ? 3350 : 800;
+    return preempt_lane ? 3340 : 790;
+  endfunction
+
+  function automatic int unsigned need_bytes(int unsigned port, int unsigned wire_length,
+                                             bit preempt_lane, bit preempt_active);
+    if (preempt_lane && preempt_active && wire_length >= min_fragment(port) + 60)
+      return min_fragment(port) + 20;
+    return ((wire_length < 60) ? 60 : wire_length) + 24;
+  endfunction
+
   function automatic longint admission_ns(int unsigned port, int unsigned wire_length,
                                           bit preempt_lane, bit preempt_active);
-    int unsigned bytes;
-    longint path;
-    bytes = ((wire_length < 60) ? 60 : wire_length) + 24;
-    if (preempt_lane && preempt_active && wire_length >= 124) bytes = 64 + 20;
-    if (byte_ns[port] > 1.0) path = preempt_lane ? 3350 : 800;
-    else path = preempt_lane ? 3340 : 790;
-    return bytes_ns(port, bytes) + path + 8;
+    return bytes_ns(port, need_bytes(port, wire_length, preempt_lane, preempt_active)) +
+        path_ns(port, preempt_lane) + 8;
+  endfunction
+
+  // USABLE WINDOWS
+  // Longest window of a class in a list that a copy can use: the open run,
+  // or with preemption active on its lane the open run up to the next hold
+  // less the hold advance and the time by which hold may rise early
+  localparam longint HOLD_EARLY = 6;
+
+  function automatic longint list_window(gate_config_t list, int unsigned port, int unsigned tclass,
+                                         bit preempt_lane, bit preempt_active,
+                                         longint advance = -1);
+    if (preempt_lane && preempt_active)
+      return longest_free(list, tclass, ((advance < 0) ? hold_advance[port] : advance) + HOLD_EARLY);
+    return longest_open(list, tclass);
+  endfunction
+
+  // Slack of a copy in the best usable window of its class, the window less
+  // what admission needs from an empty port. NEVER for a class that never
+  // closes. The pending list counts only when asked.
+  function automatic longint window_slack(int unsigned port, int unsigned tclass,
+                                          int unsigned wire_length, bit preempt_lane,
+                                          bit preempt_active, bit with_pending);
+    longint best;
+    longint need;
+    longint window;
+    gate_model model;
+    model = gates[port];
+    need = admission_ns(port, wire_length, preempt_lane, preempt_active);
+    if (!model.enabled) return NEVER;
+    if (!model.running) begin
+      best = model.gates[tclass] ? NEVER : -need;
+    end else begin
+      window = list_window(model.oper, port, tclass, preempt_lane, preempt_active);
+      best = (window == NEVER) ? NEVER : window - need;
+    end
+    if (with_pending && model.pending && best != NEVER) begin
+      window = list_window(model.next, port, tclass, preempt_lane, preempt_active);
+      if (window == NEVER) best = NEVER;
+      else if (window - need > best) best = window - need;
+    end
+    return best;
   endfunction
 
   // Full time of a latest start, its seconds taken nearest to now

@@ -1,4 +1,5 @@
 +incdir+../../rtl/include
++incdir+../egr
 ../../rtl/pkg/mtn_pkg.sv
 ../../rtl/common/mtn_ram_sp.sv
 ../../rtl/common/mtn_ram_1r1w.sv

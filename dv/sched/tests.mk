@@ -11,3 +11,7 @@ DUT_tb_sched_dr4 := mtn_egress
 DUT_tb_sched_dr10 := mtn_egress
 DUT_tb_sched_sr1 := mtn_egress
 DUT_tb_sched_run := mtn_egress
+SEEDS_tb_sched_windows := 1 2
+SEEDS_tb_sched_change := 1 2
+DUT_tb_sched_windows := mtn_egress
+DUT_tb_sched_change := mtn_egress

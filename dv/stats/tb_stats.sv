@@ -68,6 +68,7 @@ module tb_stats
   stat_event_t iev = '0;
   logic eev_valid = 1'b0;
   stat_event_t eev = '0;
+  logic eev_ready;
   tbl_req_t tbl_req = '0;
   tbl_rsp_t tbl_rsp;
   reg_req_t reg_req = '0;
@@ -86,6 +87,7 @@ module tb_stats
       .iev_i         (iev),
       .eev_valid_i   (eev_valid),
       .eev_i         (eev),
+      .eev_ready_o   (eev_ready),
       .tbl_req_i     (tbl_req),
       .tbl_rsp_o     (tbl_rsp),
       .reg_req_i     (reg_req),
@@ -255,10 +257,23 @@ module tb_stats
   endfunction
 
   // Bursts at the full rate of both inputs, then gaps long enough to drain
-  // them, so every distance between two events of one record occurs.
+  // them, so every distance between two events of one record occurs. With
+  // long bursts the egress input fills and its ready falls.
+  //
+  // The egress sender behaves as the specification allows: it starts an
+  // event only while ready is high, and an event started on the slow path
+  // arrives two cycles later, ahead of the fast path in its cycle.
+  bit long_bursts = 1'b0;
+  logic slow_valid_q = 1'b0;
+  stat_event_t slow_event_q;
+  int unsigned ready_low_cycles = 0;
+  int unsigned events_after_fall = 0;
+
   always_ff @(posedge clk) begin
     logic want_ingress;
     logic want_egress;
+    logic slow_start;
+    logic fast_start;
     want_ingress = 1'b0;
     want_egress  = 1'b0;
     if (traffic_on) begin
@@ -271,14 +286,20 @@ module tb_stats
         want_egress  = $urandom_range(0, 7) == 0;
         want_ingress = !iev_valid && ($urandom_range(0, 7) == 0);
       end else begin
-        burst_left <= $urandom_range(1, 12);
+        burst_left <= long_bursts ? $urandom_range(50, 400) : $urandom_range(1, 12);
         quiet_left <= $urandom_range(16, 30);
       end
     end
+    slow_start = want_egress && eev_ready && ($urandom_range(0, 3) == 0);
+    fast_start = want_egress && eev_ready && !slow_valid_q && !slow_start;
     iev_valid <= want_ingress;
-    eev_valid <= want_egress;
     iev <= want_ingress ? random_event(1'b1) : stat_event_t'('0);
-    eev <= want_egress ? random_event(1'b0) : stat_event_t'('0);
+    eev_valid <= slow_valid_q || fast_start;
+    eev <= slow_valid_q ? slow_event_q : (fast_start ? random_event(1'b0) : stat_event_t'('0));
+    slow_valid_q <= slow_start;
+    slow_event_q <= slow_start ? random_event(1'b0) : stat_event_t'('0);
+    if (rst_n && !eev_ready) ready_low_cycles++;
+    if (rst_n && !eev_ready && eev_valid) events_after_fall++;
   end
 
   // MODEL UPDATE AND SNAPSHOT INSTANT
@@ -692,6 +713,17 @@ module tb_stats
     wait_snapshot_done();
     timed_after_sweep = 1'b0;
     check_all_records();
+
+    // long egress bursts hold the egress ready low, and no event is lost
+    long_bursts = 1'b1;
+    repeat (6000) @(posedge clk);
+    command_snapshot(1'b0);
+    check_all_records();
+    long_bursts = 1'b0;
+    $display("egress ready low for %0d cycles, %0d events arrived while low", ready_low_cycles,
+             events_after_fall);
+    if (ready_low_cycles == 0 || events_after_fall == 0)
+      $error("coverage: the egress ready never held the sender back");
 
     reset_in_traffic();
 
