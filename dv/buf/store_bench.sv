@@ -23,6 +23,7 @@ module store_bench
   localparam int CORE_RESET = 6;
   localparam int EXHAUST = 7;
   localparam int ARBITER = 8;
+  localparam int POOL = 9;
 
   localparam int N_LANES = 2 * N_LINE_PORTS + 1;
   localparam int N_PORTS = N_LINE_PORTS + 1;
@@ -30,6 +31,7 @@ module store_bench
   localparam int FWD_DELAY = 24;
   localparam int MAC_FIFO_WORDS = 16;
   localparam int READ_SLOTS = 8;
+  localparam int POOL_CELLS = 8;
   localparam int TOKEN_BYTE = 4096;  // line-rate tokens per byte
   localparam int WIRE_OVERHEAD = 24;  // preamble, FCS and gap bytes per frame
 
@@ -200,6 +202,7 @@ module store_bench
       RATE_64:   return 60;
       RATE_65:   return 65;
       RATE_1518: return 1514;
+      POOL:      return 1514;
       ARBITER:   return $urandom_range(49, 64);
       default: begin
         pick = $urandom_range(0, 99);
@@ -302,6 +305,13 @@ module store_bench
       end else if (f.tclass == 3'd7) begin
         f.tclass = 3'd0;
       end
+    end
+
+    // one best-effort frame, longer than the pool, to one port
+    if (SCENARIO == POOL) begin
+      f.dest = port_mask_t'(1) << 1;
+      f.drop = DROP_NONE;
+      f.eop_error = 1'b0;
     end
 
     if (lane == HOST_LANE) begin
@@ -820,7 +830,7 @@ module store_bench
   int early_multi = 0;  // frames dropped before a destination with several ports decided
 
   bit congestion_allowed;
-  assign congestion_allowed = SCENARIO inside {CONGESTION, ENTRIES, CORE_RESET, EXHAUST};
+  assign congestion_allowed = SCENARIO inside {CONGESTION, ENTRIES, CORE_RESET, EXHAUST, POOL};
 
   always @(posedge clk) begin
     if (rst_n && sev_valid) begin
@@ -1209,10 +1219,12 @@ module store_bench
       CONGESTION: frames_limit = 600;
       EXHAUST: frames_limit = 1000;
       ENTRIES: frames_limit = 600;
+      POOL: frames_limit = 10;
       default: frames_limit = 800;
     endcase
     if (SCENARIO inside {RATE_64, RATE_65, RATE_1518}) port_rate[N_LINE_PORTS] = 0;
     if (SCENARIO == ARBITER) foreach (port_rate[p]) port_rate[p] = 0;
+    if (SCENARIO == POOL) foreach (port_rate[p]) if (p != 0) port_rate[p] = 0;
     // a 1 Gb/s port sends a tenth of the frames of a 10 Gb/s port in the same time
     for (int p = 0; p < N_PORTS; p++) begin
       port_limit[p] = (p < N_GMII) ? frames_limit / 10 : (p < N_LINE_PORTS) ? frames_limit :
@@ -1252,6 +1264,7 @@ module store_bench
       reg_write(ADDR_CELL_RESERVE + 4 * 7, 256);
       reg_write(ADDR_ENTRY_RESERVE + 4 * 7, 64);
     end
+    if (SCENARIO == POOL) reg_write(ADDR_CELL_POOL, POOL_CELLS);
     if (SCENARIO == ENTRIES) begin
       // the flood exhausts the entries long before the cells
       reg_write(ADDR_ENTRY_POOL, 150);
@@ -1290,6 +1303,23 @@ module store_bench
         if (value == 0) fail("no frame was truncated");
         if (whole_congestion == 0) fail("no truncated frame counted its copies");
         if (whole_congestion > int'(value)) fail("more truncated frames than truncations");
+      end
+      POOL: begin
+        // A lone frame sees counts that are up to date, so it takes exactly
+        // the pool and is truncated at the next cell.
+        int peak = 0;
+        longint end_cycle = cycle + 20000;
+        while (cycle < end_cycle) begin
+          reg_read(ADDR_CELL_POOL_USED, value);
+          if (int'(value) > peak) peak = int'(value);
+        end
+        wait_drained(100000);
+        $display("%s: the pool held %0d cells at most", NAME, peak);
+        if (peak != POOL_CELLS)
+          fail($sformatf("the pool held %0d cells at most, CELL_POOL is %0d", peak, POOL_CELLS));
+        expect_reg(ADDR_TRUNCATIONS, 1, "truncations");
+        if (whole_congestion != 1) fail("the frame was not dropped whole as congestion");
+        expect_reg(ADDR_CELL_POOL_USED, 0, "cell pool use after the drop");
       end
       CONGESTION, ENTRIES: begin
         // the read engine stalls so that copies hold their cells
@@ -1383,7 +1413,7 @@ module store_bench
       if (back_to_back == 0) fail("no back-to-back releases of one frame");
       if (express_overtaken_max > 7) fail("express frame overtaken by more than seven frames");
     end
-    if (good_frames == 0) fail("no frame was forwarded");
+    if (good_frames == 0 && SCENARIO != POOL) fail("no frame was forwarded");
     if (errors == 0) $display("PASS %s", NAME);
     else $error("%s: %0d errors", NAME, errors);
     $finish;

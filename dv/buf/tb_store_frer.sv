@@ -17,8 +17,6 @@ module tb_store_frer
   localparam int FWD_DELAY = 12;
 
   localparam int ADDR_TICK_CYCLES = 'h004;
-  localparam int ADDR_LATENT_PERIOD = 'h008;
-  localparam int ADDR_LATENT_RESET_PERIOD = 'h00C;
   localparam int ADDR_LATENT_ERRORS = 'h014;
   localparam int ADDR_LATENT_LAST = 'h018;
   localparam int ADDR_LOOP_DROPS = 'h100;
@@ -613,11 +611,13 @@ module tb_store_frer
   endfunction
 
   function automatic words_t recovery_cfg(bit match, int history, int reset_ticks,
-                                          bit take_no_seq, bit latent, int paths, int difference);
+                                          bit take_no_seq, bit latent, int paths, int difference,
+                                          int test_period = 0, int reset_period = 0);
     words_t w;
     w = '0;
     w[0] = {8'd0, 4'(paths), 2'd0, latent, take_no_seq, 2'd0, 6'(history), 7'd0, match};
     w[1] = {16'(difference), 4'd0, 12'(reset_ticks)};
+    w[6] = {16'(reset_period), 16'(test_period)};
     return w;
   endfunction
 
@@ -951,9 +951,7 @@ module tb_store_frer
     // LATENT ERROR DETECTION
     // Two paths. While both deliver, every passed number has one discarded
     // twin and no error is raised. With one path down the difference grows.
-    frer_write(ADDR_LATENT_PERIOD, 3);
-    frer_write(ADDR_LATENT_RESET_PERIOD, 1000);
-    table_write(TBL_FRER_SEQ, 41, recovery_cfg(0, 8, 0, 0, 1, 2, 2));
+    table_write(TBL_FRER_SEQ, 41, recovery_cfg(0, 8, 0, 0, 1, 2, 2, 3, 1000));
     model_reset("only", 8);
     frer_access(1'b0, ADDR_LATENT_ERRORS, 0, value);
     latent_before = int'(value);

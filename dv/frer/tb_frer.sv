@@ -6,8 +6,8 @@ module tb_frer #(
     parameter string       NAME          = "tb_frer",
     parameter int unsigned N_LINE_PORTS  = 10,
     parameter int unsigned N_STREAMS     = 64,
-    parameter int unsigned LATENT_TEST   = 4,          // ticks between latent tests
-    parameter int unsigned LATENT_RESET  = 0,          // ticks between latent resets
+    parameter int unsigned LATENT_TEST   = 4,          // default ticks between latent tests
+    parameter int unsigned LATENT_RESET  = 0,          // default ticks between latent resets
     parameter int unsigned RANDOM_ROUNDS = 1
 );
   import mtn_pkg::*;
@@ -34,8 +34,8 @@ module tb_frer #(
   localparam int unsigned COUNTER_VIEW = 16'h8000;
   localparam logic [15:0] STATUS = 16'h000;
   localparam logic [15:0] TICK_CYCLES_REG = 16'h004;
-  localparam logic [15:0] LATENT_PERIOD = 16'h008;
-  localparam logic [15:0] LATENT_RESET_PERIOD = 16'h00C;
+  localparam logic [15:0] OLD_LATENT_PERIOD = 16'h008;  // unlisted, periods are per record
+  localparam logic [15:0] OLD_LATENT_RESET_PERIOD = 16'h00C;
   localparam logic [15:0] TICK = 16'h010;
   localparam logic [15:0] LATENT_ERRORS = 16'h014;
   localparam logic [15:0] LATENT_LAST = 16'h018;
@@ -150,6 +150,10 @@ module tb_frer #(
     logic [15:0]      pass_tick;
     int unsigned      latent_passes;
     int unsigned      latent_discards;
+    int unsigned      test_period;
+    int unsigned      reset_period;
+    logic [15:0]      test_tick;
+    logic [15:0]      reset_tick;
     logic [7:0][31:0] counters;
     int unsigned      epoch;             // restarts and resets, for the at-most-once check
   } record_model_t;
@@ -183,6 +187,8 @@ module tb_frer #(
     r.pass_tick = '0;
     r.latent_passes = 0;
     r.latent_discards = 0;
+    r.test_tick = 16'(model_tick);
+    r.reset_tick = 16'(model_tick);
   endfunction
 
   function automatic void clear_record(inout record_model_t r);
@@ -193,6 +199,8 @@ module tb_frer #(
     r.paths = 0;
     r.timeout = 0;
     r.difference = 0;
+    r.test_period = 0;
+    r.reset_period = 0;
     r.counters = '0;
     r.epoch = 0;
     restart(r);
@@ -300,19 +308,40 @@ module tb_frer #(
                                longint'(r.latent_discards) > longint'(r.difference));
   endfunction
 
+  // Latent test and reset of one record at tick k, each due once its own
+  // period has passed since the last one. The test sees the counts before
+  // the reset.
+  function automatic void latent_step(inout record_model_t r, input int unsigned k,
+                                      output bit error);
+    bit test;
+    bit reset;
+    error = 1'b0;
+    if (!r.latent_enable) return;
+    test  = (r.test_period != 0) && (int'(16'(k) - r.test_tick) >= r.test_period);
+    reset = (r.reset_period != 0) && (int'(16'(k) - r.reset_tick) >= r.reset_period);
+    if (test) begin
+      error = latent_error(r);
+      r.test_tick = 16'(k);
+    end
+    if (reset) begin
+      r.latent_passes   = 0;
+      r.latent_discards = 0;
+      r.reset_tick      = 16'(k);
+      r.counters[LATENT_RESETS]++;
+    end
+  endfunction
+
   // The sweep after tick k. Both tables are taken in index order side by
   // side, so the last record in error is the one with the highest index, the
   // sequence record on a tie.
   function automatic void model_sweep(int unsigned k);
-    bit test;
-    bit reset;
+    bit error;
     int best;
-    test  = (LATENT_TEST != 0) && (k % LATENT_TEST == 0);
-    reset = (LATENT_RESET != 0) && (k % LATENT_RESET == 0);
     best  = -1;
     for (int unsigned i = 0; i < N_IND; i++) begin
       timeout_check(ind_records[i], k);
-      if (test && latent_error(ind_records[i])) begin
+      latent_step(ind_records[i], k, error);
+      if (error) begin
         latent_errors++;
         model_latent_events++;
         if (int'(i) > best) begin
@@ -323,28 +352,13 @@ module tb_frer #(
     end
     for (int unsigned j = 0; j < N_SEQ; j++) begin
       timeout_check(seq_records[j], k);
-      if (test && latent_error(seq_records[j])) begin
+      latent_step(seq_records[j], k, error);
+      if (error) begin
         latent_errors++;
         model_latent_events++;
         if (int'(j) >= best) begin
           best = int'(j);
           latent_last = 32'h8000_0000 | j;
-        end
-      end
-    end
-    if (reset) begin
-      for (int unsigned i = 0; i < N_IND; i++) begin
-        if (ind_records[i].latent_enable) begin
-          ind_records[i].latent_passes   = 0;
-          ind_records[i].latent_discards = 0;
-          ind_records[i].counters[LATENT_RESETS]++;
-        end
-      end
-      for (int unsigned j = 0; j < N_SEQ; j++) begin
-        if (seq_records[j].latent_enable) begin
-          seq_records[j].latent_passes   = 0;
-          seq_records[j].latent_discards = 0;
-          seq_records[j].counters[LATENT_RESETS]++;
         end
       end
     end
@@ -673,44 +687,24 @@ module tb_frer #(
     if (rst_n && irq === 1'b1) irq_pulses++;
   end
 
-  // REGISTER AND TABLE ACCESS
-  task automatic reg_access(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
-                            output logic [31:0] rdata, output bit error);
-    int unsigned waited;
-    @(negedge clk);
-    reg_req = '{valid: 1'b1, write: write, addr: addr, wdata: wdata, wstrb: 4'($urandom)};
-    waited  = 0;
-    do begin
-      @(negedge clk);
-      waited++;
-    end while (!reg_rsp.ready && waited < 1000);
-    if (!reg_rsp.ready) begin
-      $error("register access 0x%0h not answered", addr);
-      errors++;
-    end
-    rdata   = reg_rsp.rdata;
-    error   = reg_rsp.error;
-    reg_req = '0;
+  // Register writes use random byte strobes, which the unit ignores
+  localparam longint unsigned REG_ANSWER_LIMIT = 1000;
+  localparam longint unsigned TABLE_ANSWER_LIMIT = 5000;
+
+  function automatic logic [3:0] access_strobe();
+    return 4'($urandom);
+  endfunction
+
+  task automatic table_slot();
+    wait_clear(COMMAND_CYCLES);
   endtask
 
-  task automatic reg_write(input logic [15:0] addr, input logic [31:0] wdata);
-    logic [31:0] rdata;
-    bit error;
-    reg_access(1'b1, addr, wdata, rdata, error);
-    if (error) begin
-      $error("register write 0x%0h refused", addr);
-      errors++;
-    end
+  task automatic end_table_request();
+    tbl_req = '0;
+    tbl_req.data = {8{$urandom}};
   endtask
 
-  task automatic reg_read(input logic [15:0] addr, output logic [31:0] rdata);
-    bit error;
-    reg_access(1'b0, addr, '0, rdata, error);
-    if (error) begin
-      $error("register read 0x%0h refused", addr);
-      errors++;
-    end
-  endtask
+`include "reg_table_access.svh"
 
   task automatic reg_expect(input logic [15:0] addr, input logic [31:0] value, input string what);
     logic [31:0] rdata;
@@ -725,32 +719,6 @@ module tb_frer #(
   // finish before the next tick, which may change it.
   task automatic command_slot();
     wait_clear(COMMAND_CYCLES + 8);
-  endtask
-
-  task automatic table_cmd(input logic [7:0] table_id, input tbl_op_e op, input int unsigned index,
-                           input logic [255:0] data, output tbl_rsp_t rsp);
-    int unsigned waited;
-    wait_clear(COMMAND_CYCLES);
-    tbl_req = '{
-        valid: 1'b1,
-        table_id: tbl_id_e'(table_id),
-        op: op,
-        index: 16'(index),
-        data: data
-    };
-    @(negedge clk);
-    tbl_req = '0;
-    tbl_req.data = {8{$urandom}};
-    waited = 0;
-    while (!tbl_rsp.done && waited < 5000) begin
-      @(negedge clk);
-      waited++;
-    end
-    if (!tbl_rsp.done) begin
-      $error("table 0x%0h command %0d index 0x%0h not answered", table_id, op, index);
-      errors++;
-    end
-    rsp = tbl_rsp;
   endtask
 
   function automatic logic [255:0] stream_data(stream_model_t s);
@@ -787,6 +755,10 @@ module tb_frer #(
     data[128+:16] = r.pass_tick;
     data[160+:16] = 16'(r.latent_passes);
     data[176+:16] = 16'(r.latent_discards);
+    data[192+:16] = 16'(r.test_period);
+    data[208+:16] = 16'(r.reset_period);
+    data[224+:16] = r.test_tick;
+    data[240+:16] = r.reset_tick;
     return data;
   endfunction
 
@@ -809,6 +781,10 @@ module tb_frer #(
             pass_tick: '1,
             latent_passes: 65535,
             latent_discards: 65535,
+            test_period: 65535,
+            reset_period: 65535,
+            test_tick: '1,
+            reset_tick: '1,
             counters: '0,
             epoch: 0
         }
@@ -884,6 +860,7 @@ module tb_frer #(
     logic [255:0] data;
     data = state_data((table_id == TABLE_SEQ) ? seq_records[index] : ind_records[index]);
     data[64+:128] = {4{$urandom}};
+    data[224+:32] = $urandom;
     table_cmd(table_id, TBL_OP_WRITE, index, data, rsp);
     compare_rsp(rsp, state_data(previous), state_mask(previous), $sformatf(
                 "%s %0d write", table_name(table_id), index));
@@ -979,7 +956,9 @@ module tb_frer #(
   task automatic setup_record(input logic [7:0] table_id, input int unsigned index, input bit match,
                               input int unsigned length, input int unsigned timeout,
                               input bit latent, input int unsigned paths,
-                              input int unsigned difference, input bit take_no_sequence = 1'b0);
+                              input int unsigned difference, input bit take_no_sequence = 1'b0,
+                              input int unsigned test_period = LATENT_TEST,
+                              input int unsigned reset_period = LATENT_RESET);
     record_model_t r;
     record_model_t previous;
     command_slot();
@@ -992,6 +971,8 @@ module tb_frer #(
     r.paths = paths;
     r.difference = difference;
     r.take_no_sequence = take_no_sequence;
+    r.test_period = test_period;
+    r.reset_period = reset_period;
     if (table_id == TABLE_SEQ) seq_records[index] = r;
     else ind_records[index] = r;
     write_record(table_id, index, previous);
@@ -1050,6 +1031,7 @@ module tb_frer #(
     test_wrap_path_down();
     test_latent();
     test_latent_individual();
+    test_latent_periods();
     test_compound_shared();
     test_mixed_streams();
     test_counter_write();

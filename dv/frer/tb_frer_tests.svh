@@ -106,8 +106,6 @@ task automatic test_reset_state(input logic [7:0] early_table, input int unsigne
   compare_rsp(rsp, '0, {256{1'b1}}, "record read during the sweep after reset");
 
   reg_expect(STATUS, 32'd1, "STATUS");
-  reg_expect(LATENT_PERIOD, 32'd2000, "LATENT_PERIOD reset");
-  reg_expect(LATENT_RESET_PERIOD, 32'd30000, "LATENT_RESET_PERIOD reset");
   reg_expect(LATENT_ERRORS, 32'd0, "LATENT_ERRORS reset");
   reg_expect(LATENT_LAST, 32'd0, "LATENT_LAST reset");
   reg_expect(LOOP_DROPS + 16'(4 * HOST), 32'd0, "LOOP_DROPS reset");
@@ -117,13 +115,17 @@ task automatic test_reset_state(input logic [7:0] early_table, input int unsigne
   expect_refused(1'b1, STATUS);
   expect_refused(1'b1, TICK);
   expect_refused(1'b1, LATENT_LAST);
+  expect_refused(1'b0, OLD_LATENT_PERIOD);
+  expect_refused(1'b1, OLD_LATENT_PERIOD);
+  expect_refused(1'b0, OLD_LATENT_RESET_PERIOD);
+  expect_refused(1'b1, OLD_LATENT_RESET_PERIOD);
 
   // unaligned and out-of-page offsets of listed registers
-  expect_refused(1'b0, LATENT_PERIOD + 16'h002);
-  expect_refused(1'b1, LATENT_PERIOD + 16'h001);
-  expect_refused(1'b0, 16'h1000 | LATENT_PERIOD);
-  expect_refused(1'b1, 16'h1000 | LATENT_PERIOD);
-  reg_expect(LATENT_PERIOD, 32'd2000, "LATENT_PERIOD after refused writes");
+  expect_refused(1'b0, TICK_CYCLES_REG + 16'h002);
+  expect_refused(1'b1, TICK_CYCLES_REG + 16'h001);
+  expect_refused(1'b0, 16'h1000 | TICK_CYCLES_REG);
+  expect_refused(1'b1, 16'h1000 | TICK_CYCLES_REG);
+  reg_expect(TICK_CYCLES_REG, 32'd360000, "TICK_CYCLES after refused writes");
 
   expect_table_status(TABLE_STREAM, TBL_OP_INSERT, 0, TBL_BAD_TABLE);
   expect_table_status(TABLE_SEQ, TBL_OP_LOOKUP, 0, TBL_BAD_TABLE);
@@ -137,12 +139,9 @@ task automatic test_reset_state(input logic [7:0] early_table, input int unsigne
   check_record(TABLE_IND, 0);
   check_record(TABLE_IND, N_IND - 1);
 
-  // periods before the first tick, then the short tick
-  reg_write(LATENT_PERIOD, LATENT_TEST);
-  reg_write(LATENT_RESET_PERIOD, LATENT_RESET);
+  // the short tick
   reg_write(TICK_CYCLES_REG, TICK_CYCLES);
   reg_expect(TICK_CYCLES_REG, TICK_CYCLES, "TICK_CYCLES");
-  reg_expect(LATENT_PERIOD, LATENT_TEST, "LATENT_PERIOD");
   sync_ticks();
 endtask
 
@@ -584,6 +583,43 @@ task automatic test_latent_individual();
   check_registers();
 endtask
 
+// Two sequence functions with periods of their own, each with one path
+// down: one tested every two ticks and never reset, the other tested every
+// five ticks and reset every three. The model says when each is tested.
+task automatic test_latent_periods();
+  int unsigned s = 50;
+  int unsigned t = 51;
+  int unsigned c = 50;
+  int unsigned d = 51;
+  int unsigned events;
+  setup_listener(s, c, bit_of(HOST), line(1), 1'b0, 1'b1);
+  setup_listener(t, d, bit_of(HOST), line(1), 1'b0, 1'b1);
+  setup_record(TABLE_SEQ, c, 1'b0, 16, 0, 1'b1, 2, 2, 1'b0, 2, 0);
+  setup_record(TABLE_SEQ, d, 1'b0, 16, 0, 1'b1, 2, 2, 1'b0, 5, 3);
+  events = model_latent_events;
+  for (int round = 0; round < 4; round++) begin
+    for (int n = 0; n < 6; n++) begin
+      send(s, line(0), 1'b1, 16'(10 * round + n), bit_of(HOST));
+      send(t, line(0), 1'b1, 16'(10 * round + n), bit_of(HOST));
+    end
+    idle_ticks(1 + round);
+    check_registers();
+    check_record(TABLE_SEQ, c);
+    check_record(TABLE_SEQ, d);
+  end
+  idle_ticks(6);
+  check_registers();
+  check_record(TABLE_SEQ, c);
+  check_record(TABLE_SEQ, d);
+  if (model_latent_events == events) begin
+    $error("scenario: no latent error with a path down and per-function periods");
+    errors++;
+  end
+  retire_listener(t);
+  retire_listener(s);
+  check_registers();
+endtask
+
 // Three handles on three ports share one compound stream.
 task automatic test_compound_shared();
   int unsigned handles[3] = '{23, 24, 25};
@@ -696,10 +732,12 @@ endtask
 task automatic test_latent_reset();
   int unsigned s = 27;
   int unsigned c = 34;
+  int unsigned origin;
   setup_listener(s, c, bit_of(HOST), line(0), 1'b1, 1'b1);
   setup_record(TABLE_IND, 2 * s, 1'b0, 8, 0, 1'b0, 2, 0);
   setup_record(TABLE_IND, 2 * s + 1, 1'b0, 8, 0, 1'b1, 2, 0);
   setup_record(TABLE_SEQ, c, 1'b0, 8, 0, 1'b1, 2, 0);
+  origin = seq_records[c].test_tick;
   for (int n = 0; n < 8; n++) begin
     send(s, line(0), 1'b1, 16'(n), bit_of(HOST));
     send(s, line(1), 1'b1, 16'(n), bit_of(HOST));
@@ -714,11 +752,12 @@ task automatic test_latent_reset();
   drain();
 
   // One path only, just after the last test ahead of a tick with both a test
-  // and a reset. The test is taken first.
+  // and a reset. The test is taken first. The record's periods count from
+  // its configuration, so both fall on the same tick every both ticks.
   if (LATENT_TEST != 0) begin
     int unsigned both;
     both = LATENT_TEST * LATENT_RESET;
-    while (model_tick % both != both - LATENT_TEST + 1) @(negedge clk);
+    while ((model_tick - origin) % both != both - LATENT_TEST + 1) @(negedge clk);
     for (int n = 12; n < 40; n++) send(s, line(1), 1'b1, 16'(n), bit_of(HOST));
     drain();
     idle_ticks(LATENT_TEST);

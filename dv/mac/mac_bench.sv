@@ -4,7 +4,8 @@
 
 module mac_bench #(
     parameter bit XGMII = 1'b0,
-    parameter string NAME = "tb_mac_gmii"
+    parameter string NAME = "tb_mac_gmii",
+    parameter string CASES = "all"  // all, merge_reset or xoff_preempt
 );
   import mtn_pkg::*;
   import mac_tb_pkg::*;
@@ -13,6 +14,7 @@ module mac_bench #(
   localparam realtime LINE_PERIOD = XGMII ? 6.4ns : 8.0ns;
   localparam int unsigned BYTES_PER_CYCLE = XGMII ? 8 : 1;
   localparam int unsigned TX_FIFO_DEPTH = 32;
+  localparam int unsigned PORT_INDEX = 3;
   localparam int unsigned WATCHDOG_NS = 8_000_000;
   localparam logic [47:0] SOURCE_MAC = 48'h02_11_22_33_44_55;
 
@@ -83,6 +85,8 @@ module mac_bench #(
   logic                                           txrec_valid;
   tx_record_t                                     txrec;
   logic                                           txrec_ready = 1'b1;
+  logic                                           tx_written_valid;
+  logic       [     1:0][                    3:0] tx_written;
   logic       [     7:0]                          gmii_rxd = '0;
   logic                                           gmii_rx_dv = 1'b0;
   logic                                           gmii_rx_er = 1'b0;
@@ -94,50 +98,7 @@ module mac_bench #(
   logic       [    63:0]                          xgmii_txd;
   logic       [     7:0]                          xgmii_txc;
 
-  mtn_port #(
-      .PORT         (port_t'(3)),
-      .XGMII        (XGMII),
-      .TX_FIFO_DEPTH(TX_FIFO_DEPTH)
-  ) dut (
-      .clk_i           (clk),
-      .rst_ni          (rst_n),
-      .core_ready_i    (core_ready),
-      .reg_req_i       (req),
-      .reg_rsp_o       (rsp),
-      .time_bcast_i    (bcast),
-      .buffer_use_i    (buffer_use),
-      .irq_error_o     (irq_error),
-      .mm_hold_i       (mm_hold),
-      .preempt_active_o(preempt_active),
-      .irq_merge_o     (irq_merge),
-      .rx_valid_o      (rx_valid),
-      .rx_word_o       (rx_word),
-      .rx_ready_i      (rx_ready),
-      .rx_flush_o      (rx_flush),
-      .tx_valid_i      (tx_valid),
-      .tx_word_i       (tx_word),
-      .tx_ready_o      (tx_ready),
-      .tx_space_o      (tx_space),
-      .tx_active_o     (tx_active),
-      .tx_flush_o      (tx_flush),
-      .txrec_valid_o   (txrec_valid),
-      .txrec_o         (txrec),
-      .txrec_ready_i   (txrec_ready),
-      .rx_clk_i        (rx_clk),
-      .rx_rst_ni       (rx_rst_n),
-      .gmii_rxd_i      (gmii_rxd),
-      .gmii_rx_dv_i    (gmii_rx_dv),
-      .gmii_rx_er_i    (gmii_rx_er),
-      .xgmii_rxd_i     (xgmii_rxd),
-      .xgmii_rxc_i     (xgmii_rxc),
-      .tx_clk_i        (tx_clk),
-      .tx_rst_ni       (tx_rst_n),
-      .gmii_txd_o      (gmii_txd),
-      .gmii_tx_en_o    (gmii_tx_en),
-      .gmii_tx_er_o    (gmii_tx_er),
-      .xgmii_txd_o     (xgmii_txd),
-      .xgmii_txc_o     (xgmii_txc)
-  );
+`include "port_dut.svh"
 
   // BOOKKEEPING
   int unsigned errors = 0;
@@ -171,25 +132,7 @@ module mac_bench #(
   int unsigned want_tx_pause = 0;
   int unsigned want_tx_underrun = 0;
 
-  // REGISTER ACCESS
-  task automatic reg_access(input logic write, input logic [15:0] address, input logic [31:0] data,
-                            output logic [31:0] rdata);
-    @(posedge clk);
-    req.valid <= 1'b1;
-    req.write <= write;
-    req.addr  <= address;
-    req.wdata <= data;
-    req.wstrb <= 4'hF;
-    do @(posedge clk); while (!rsp.ready);
-    rdata = rsp.rdata;
-    if (rsp.error) fail($sformatf("register %h answered with an error", address));
-    req.valid <= 1'b0;
-  endtask
-
-  task automatic reg_write(input logic [15:0] address, input logic [31:0] data);
-    logic [31:0] unused;
-    reg_access(1'b1, address, data, unused);
-  endtask
+`include "port_reg_access.svh"
 
   task automatic reg_expect(input logic [15:0] address, input logic [31:0] want, input string what);
     logic [31:0] value;
@@ -373,6 +316,9 @@ module mac_bench #(
   bit          rx_loose = 0;  // deliveries are collected, not matched in order
   bytes_t      rx_loose_good                                                   [$];
   int unsigned rx_loose_errors = 0;
+  int unsigned rx_words = 0;  // words of the frame being delivered
+  int unsigned rx_word_limit = 128;  // words that the length limit lets through
+  int unsigned rx_longest_cut = 0;  // most words of a frame delivered with an error
 
   always @(posedge clk) begin
     rx_ready[0] <= !rx_hold && (rx_random_ready ? 1'($urandom_range(0, 3) != 0) : 1'b1);
@@ -390,6 +336,7 @@ module mac_bench #(
         rx_in_frame = 1;
         rx_partial.delete();
         rx_ts = ts_t'(word.side[$bits(ts_t)-1:0]);
+        rx_words = 0;
         if (word.eof) fail("sof and eof in one word");
       end else if (!rx_in_frame) begin
         fail("word outside a frame");
@@ -397,10 +344,14 @@ module mac_bench #(
       for (int index = 0; index < 16; index++) begin
         if (!word.eof || index <= word.last_bytes) rx_partial.push_back(word.data[8*index+:8]);
       end
+      rx_words++;
+      if (rx_words > rx_word_limit)
+        fail($sformatf("rx frame past %0d words, the length limit", rx_word_limit));
       if (word.eof && rx_in_frame) begin
         rx_status_t status;
         delivery_t  want;
         status = rx_status_t'(word.side[$bits(rx_status_t)-1:0]);
+        if (status.eop_error && rx_words > rx_longest_cut) rx_longest_cut = rx_words;
         rx_in_frame = 0;
         rx_delivered++;
         if (rx_loose) begin
@@ -624,8 +575,14 @@ module mac_bench #(
     wire_log.push_back('{smd: smd, data_bytes: data.size(), start_time: tx_start_time});
 
     if (tx_error_seen) begin
-      // An aborted packet ends any assembly
+      // An aborted packet ends any assembly. An aborted SMD-S still uses up
+      // its frame number.
       seen_t item;
+      if (start_index >= 0) begin
+        if (frame_number >= 0 && start_index != (frame_number + 1) % 4)
+          fail($sformatf("SMD-S%0d after SMD-S%0d", start_index, frame_number));
+        frame_number = start_index;
+      end
       item = '{
           frame_bytes: payload,
           error: 1,
@@ -924,6 +881,24 @@ module mac_bench #(
     reg_expect(REG_TX_PAUSE, want_tx_pause, {where, " tx pause"});
     reg_expect(REG_TX_UNDERRUN, want_tx_underrun, {where, " tx underruns"});
   endtask
+
+  // A core reset clears every counter
+  function automatic void clear_counts();
+    want_rx_frames = 0;
+    want_rx_octets = 0;
+    want_rx_fcs = 0;
+    want_rx_symbol = 0;
+    want_rx_runt = 0;
+    want_rx_oversize = 0;
+    want_rx_align = 0;
+    want_rx_pause = 0;
+    want_rx_not_ready = 0;
+    want_rx_overflow = 0;
+    want_tx_frames = 0;
+    want_tx_octets = 0;
+    want_tx_pause = 0;
+    want_tx_underrun = 0;
+  endfunction
 
   // SCENARIOS
   tx_edit_t keep_edit;
@@ -1241,6 +1216,46 @@ module mac_bench #(
     check_counters("after length limit");
   endtask
 
+  // The limit register keeps at most 2,048 bytes with FCS, so a jumbo frame
+  // reaches the core cut to 32 cells at most, and the next frame is good.
+  task automatic scenario_jumbo();
+    logic [31:0] value;
+    reg_write(16'h004, 9000);
+    reg_read(16'h004, value);
+    if (value != 2048) fail($sformatf("MAX_LENGTH reads %0d after a write of 9000", value));
+    reg_write(16'h004, 32'h0001_0100);
+    reg_read(16'h004, value);
+    if (value != 2048) fail($sformatf("MAX_LENGTH reads %0d after a write of 0x10100", value));
+    reg_write(16'h004, 2047);
+    reg_read(16'h004, value);
+    if (value != 2047) fail($sformatf("MAX_LENGTH reads %0d after a write of 2047", value));
+    reg_write(16'h004, 2048);
+    repeat (60) @(posedge clk);
+    rx_word_limit = 128;
+    rx_longest_cut = 0;
+    send_rx(make_frame(2044, 16'h0800), SEND_GOOD);
+    send_rx(make_frame(2045, 16'h0800), SEND_OVERSIZE);
+    for (int extra = 0; extra < 8; extra++) begin
+      send_rx(make_frame(2046 + extra, 16'h0800), SEND_OVERSIZE);
+    end
+    send_rx(make_frame(8996, 16'h0800), SEND_OVERSIZE);
+    send_rx(make_frame(9596, 16'h0800), SEND_OVERSIZE);
+    send_rx(make_frame(100, 16'h0800), SEND_GOOD);
+    wait_rx_drained();
+    if (rx_longest_cut == 0) fail("no jumbo frame reached the core");
+    // A lower limit cuts at the word that holds its last byte
+    reg_write(16'h004, 1000);
+    repeat (60) @(posedge clk);
+    rx_word_limit = (1000 + 15) / 16;
+    send_rx(make_frame(8996, 16'h0800), SEND_OVERSIZE);
+    send_rx(make_frame(996, 16'h0800), SEND_GOOD);
+    wait_rx_drained();
+    rx_word_limit = 128;
+    reg_write(16'h004, 1522);
+    repeat (60) @(posedge clk);
+    check_counters("after jumbo frames");
+  endtask
+
   task automatic scenario_counter_clear();
     logic [31:0] value;
     reg_write(16'h020, 32'h1);
@@ -1504,20 +1519,8 @@ module mac_bench #(
     reg_expect(16'h004, 32'd1522, "max length after core reset");
     rx_in_frame = 0;
     wait_rx_sent();
-    want_rx_frames = 0;
-    want_rx_octets = 0;
-    want_rx_fcs = 0;
-    want_rx_symbol = 0;
-    want_rx_runt = 0;
-    want_rx_oversize = 0;
-    want_rx_align = 0;
-    want_rx_pause = 0;
+    clear_counts();
     want_rx_not_ready = 1;
-    want_rx_overflow = 0;
-    want_tx_frames = 0;
-    want_tx_octets = 0;
-    want_tx_pause = 0;
-    want_tx_underrun = 0;
     repeat (100) @(posedge clk);
     reg_write(16'h014, SOURCE_MAC[31:0]);
     reg_write(16'h018, 32'(SOURCE_MAC[47:32]));
@@ -1559,19 +1562,7 @@ module mac_bench #(
     if (records.size() != 0) fail("record returned for a copy taken before a core reset");
     records.delete();
 
-    want_rx_frames = 0;
-    want_rx_octets = 0;
-    want_rx_fcs = 0;
-    want_rx_symbol = 0;
-    want_rx_runt = 0;
-    want_rx_oversize = 0;
-    want_rx_align = 0;
-    want_rx_pause = 0;
-    want_rx_not_ready = 0;
-    want_rx_overflow = 0;
-    want_tx_frames = 0;
-    want_tx_octets = 0;
-    want_tx_pause = 0;
+    clear_counts();
     want_tx_underrun = 1;
     core_ready = 1'b1;
     wait_tx_done();
@@ -1889,6 +1880,236 @@ module mac_bench #(
     end
   endtask
 
+  // An underrun in the first fragment of a preemptable frame, with no
+  // express frame to cut it
+  task automatic scenario_first_fragment_underrun();
+    lane_word_t  words[$];
+    int unsigned first;
+    int          number;
+    keep_edit = '0;
+    set_merge(1, 1, 0);
+    wait_active(1, "verify disabled");
+    records.delete();
+    first = wire_log.size();
+    send_tx(make_frame(1000, 16'h0800), keep_edit, 1, 0);
+    for (int index = 0; index < 30; index++) words.push_back(tx_queue[1].pop_back());
+    wait_on_wire();
+    while (tx_collecting) @(posedge tx_clk);
+    number = frame_number;
+    while (words.size() > 0) tx_queue[1].push_back(words.pop_back());
+    repeat (200) @(posedge tx_clk);
+    repeat (40) @(posedge clk);
+    if (wire_kinds(first) != "S")
+      fail($sformatf("first fragment underrun: packets %s, expected S", wire_kinds(first)));
+    if (tx_seen.size() != 1) fail($sformatf("%0d frames seen around a first fragment underrun",
+                                            tx_seen.size()));
+    else if (!tx_seen[0].error || !tx_seen[0].preempt)
+      fail("underrun in a first fragment ended without an error");
+    if (records.size() != 1)
+      fail($sformatf("%0d records for a first fragment underrun", records.size()));
+    else if (records[0].sent || !records[0].preempt || records[0].late)
+      fail("record of a first fragment cut by an underrun wrong");
+    want_tx_underrun++;
+    tx_seen.delete();
+    records.delete();
+
+    // The rest of the copy is dropped, the next frame takes the next number
+    first = wire_log.size();
+    send_tx(make_frame(200, 16'h0800), keep_edit, 1);
+    wait_tx_done();
+    if (wire_kinds(first) != "S")
+      fail($sformatf("after a first fragment underrun: packets %s, expected S", wire_kinds(first)));
+    else if (smd_start_index(wire_log[first].smd) != (number + 1) % 4)
+      fail($sformatf("SMD-S%0d after the cut SMD-S%0d", smd_start_index(wire_log[first].smd),
+                     number));
+    set_merge(0, 0, 0);
+    wait_active(0, "preemption off");
+  endtask
+
+  // XOFF refresh while preemptable frames are cut by express frames. Each
+  // refresh waits for the packet on the wire, so it may be late by the
+  // longest run of packets ahead of it, taken as 3,000 byte times.
+  task automatic scenario_pause_refresh_preempting();
+    int unsigned quanta;
+    realtime     half;
+    realtime     full;
+    realtime     late_bound;
+    realtime     congested_at;
+    realtime     stop_at;
+    int unsigned first;
+    int unsigned xoff_count;
+    int unsigned between_fragments;
+    realtime     fragment_gaps[$];  // open assemblies, start and end of each wait
+    quanta = XGMII ? 1000 : 200;
+    half = (quanta / 2) * 512 * 1ns / (XGMII ? 10 : 1);
+    full = quanta * 512 * 1ns / (XGMII ? 10 : 1);
+    late_bound = 3000 * 8ns / (XGMII ? 10 : 1);
+    keep_edit = '0;
+    set_merge(1, 1, $urandom_range(0, 3));
+    wait_active(1, "verify disabled");
+    reg_write(16'h008, quanta);
+    reg_write(16'h00C, 100);
+    reg_write(16'h010, 50);
+    reg_write(16'h000, 32'h2);
+    check_tx(1'b0);
+    pause_seen.delete();
+    pause_seen_time.delete();
+    first = wire_log.size();
+    for (int index = 0; index < 4; index++)
+      send_tx(make_frame($urandom_range(600, 1518), 16'h0800), keep_edit, 1);
+    wait_on_wire();
+    @(posedge clk) buffer_use = 120;
+    congested_at = $realtime;
+    stop_at = congested_at + 3 * half + half / 2;
+    fork
+      // preemptable frames kept queued
+      while ($realtime < stop_at) begin
+        if (tx_queue[1].size() < 100)
+          send_tx(make_frame($urandom_range(300, 1518), 16'h0800), keep_edit, 1);
+        @(posedge clk);
+      end
+      // express frames at random times
+      while ($realtime < stop_at) begin
+        repeat ($urandom_range(500, 3000) / BYTES_PER_CYCLE) @(posedge tx_clk);
+        send_tx(make_frame($urandom_range(60, 200), 16'h0800), keep_edit, 0);
+      end
+      // waits between fragments, from the monitor's assembly state
+      begin
+        bit was_assembling;
+        was_assembling = 0;
+        while ($realtime < stop_at) begin
+          @(posedge tx_clk);
+          if (assembling != was_assembling) fragment_gaps.push_back($realtime);
+          was_assembling = assembling;
+        end
+        if (was_assembling) fragment_gaps.push_back($realtime);
+      end
+    join
+    buffer_use = 50;
+    wait_tx_done();
+    xoff_count = 0;
+    between_fragments = 0;
+    foreach (pause_seen[index]) begin
+      if (index == pause_seen.size() - 1) begin
+        if (pause_seen[index] != with_fcs(pause_frame(SOURCE_MAC, 16'h0)))
+          fail("XON after preemption: content wrong");
+      end else begin
+        xoff_count++;
+        if (pause_seen[index] != with_fcs(pause_frame(SOURCE_MAC, 16'(quanta))))
+          fail($sformatf("XOFF %0d while preempting: content wrong", index));
+        if (index == 0 && pause_seen_time[0] > congested_at + late_bound + 1us)
+          fail($sformatf("first XOFF %0.1f ns after congestion",
+                         (pause_seen_time[0] - congested_at) / 1ns));
+        if (index > 0) begin
+          realtime interval;
+          interval = pause_seen_time[index] - pause_seen_time[index-1];
+          $display("%s: XOFF %0d started %0.1f ns after the previous one", NAME, index,
+                   interval / 1ns);
+          if (interval < half - 100ns || interval > half + late_bound || interval >= full)
+            fail($sformatf("XOFF %0d refreshed after %0.1f ns, half the quanta is %0.1f ns",
+                           index, interval / 1ns, half / 1ns));
+        end
+        for (int gap = 0; gap + 1 < fragment_gaps.size(); gap += 2) begin
+          if (pause_seen_time[index] > fragment_gaps[gap] &&
+              pause_seen_time[index] < fragment_gaps[gap+1])
+            between_fragments++;
+        end
+      end
+    end
+    if (pause_seen.size() == 0) fail("no PAUSE frame while preempting");
+    if (xoff_count < 3)
+      fail($sformatf("%0d XOFF frames over three refresh periods, expected 3 or more", xoff_count));
+    $display("%s: %0d XOFF frames while preempting, %0d of them between fragments, %0d packets",
+             NAME, xoff_count, between_fragments, wire_log.size() - first);
+    if (pause_seen.size() != 0)
+      $display("%s: first XOFF %0.1f ns after congestion", NAME,
+               (pause_seen_time[0] - congested_at) / 1ns);
+    want_tx_pause += pause_seen.size();
+    want_tx_octets += 64 * pause_seen.size();
+    pause_seen.delete();
+    pause_seen_time.delete();
+    reg_write(16'h000, 32'h0);
+    buffer_use = 0;
+    check_counters("after XOFF refresh while preempting");
+    set_merge(0, 0, 0);
+    wait_active(0, "preemption off");
+  endtask
+
+  // Core reset while a held preemptable frame waits between fragments. The
+  // frame is given up with no record and no count, the hold released during
+  // the reset resumes nothing, and the next SMD-S takes the next number.
+  task automatic scenario_core_reset_between_fragments();
+    int unsigned first;
+    int          number;
+    logic [31:0] value;
+    keep_edit = '0;
+    set_merge(1, 1, 0);
+    wait_active(1, "verify disabled");
+    records.delete();
+    send_tx(make_frame(1500, 16'h0800), keep_edit, 1, 0);
+    wait_on_wire();
+    repeat (200 / BYTES_PER_CYCLE) @(posedge tx_clk);
+    @(posedge clk) mm_hold <= 1'b1;
+    repeat (3000 / 3) @(posedge clk);
+    if (!assembling) fail("held frame not suspended between fragments");
+    number = frame_number;
+    first = wire_log.size();
+    @(posedge clk) rst_n <= 1'b0;
+    core_ready = 1'b0;
+    tx_feed_enable = 0;
+    repeat (5) @(posedge clk);
+    mm_hold <= 1'b0;
+    repeat (5) @(posedge clk);
+
+    // A register read in the first cycle after the reset
+    rst_n <= 1'b1;
+    req   <= '{valid: 1'b1, write: 1'b0, addr: 16'h004, wdata: '0, wstrb: 4'hF};
+    do @(posedge clk); while (!rsp.ready);
+    if (rsp.error || rsp.rdata != 32'd1522)
+      fail($sformatf("max length read %h (error %b) in the first cycle after a core reset",
+                     rsp.rdata, rsp.error));
+    req.valid <= 1'b0;
+    reg_access(1'b0, REG_MM_CONTROL, '0, value);
+    if (value != 0) fail($sformatf("merge control %h after a core reset", value));
+    tx_queue[1].delete();
+    tx_feed_enable = 1;
+
+    // Nothing leaves before the core is ready, and the held frame never ends
+    repeat (4000 / BYTES_PER_CYCLE) begin
+      @(posedge tx_clk);
+      if (tx_collecting) fail("packet on the wire before the core was ready");
+    end
+    if (wire_log.size() != first)
+      fail($sformatf("packets %s after a core reset between fragments", wire_kinds(first)));
+    if (records.size() != 0) fail("record returned for a frame given up in a core reset");
+    records.delete();
+    tx_seen.delete();
+    clear_counts();
+    core_ready = 1'b1;
+    reg_write(16'h014, SOURCE_MAC[31:0]);
+    reg_write(16'h018, 32'(SOURCE_MAC[47:32]));
+    set_merge(1, 1, 0);
+    wait_active(1, "after a core reset");
+
+    // The partner drops its open assembly when the next SMD-S arrives
+    assembling = 0;
+    send_tx(make_frame(100, 16'h0800), keep_edit, 0);
+    wait_tx_done();
+    send_tx(make_frame(300, 16'h0800), keep_edit, 1);
+    wait_tx_done();
+    if (wire_kinds(first) != "ES")
+      fail($sformatf("after a core reset between fragments: packets %s, expected ES",
+                     wire_kinds(first)));
+    else if (smd_start_index(wire_log[first+1].smd) != (number + 1) % 4)
+      fail($sformatf("SMD-S%0d after the given-up SMD-S%0d",
+                     smd_start_index(wire_log[first+1].smd), number));
+    check_counters("after a core reset between fragments");
+    reg_expect(REG_TX_FRAGMENTS, 0, "continuation mPackets after a core reset");
+    reg_expect(REG_TX_HOLDS, 0, "holds after a core reset");
+    set_merge(0, 0, 0);
+    wait_active(0, "preemption off");
+  endtask
+
   // A hold does nothing while preemption is not active
   task automatic scenario_hold_inactive();
     int unsigned first;
@@ -2013,6 +2234,25 @@ module mac_bench #(
     scenario_registers();
     core_ready = 1'b1;
     repeat (50) @(posedge clk);
+
+    // The reset cases of the MAC merge run as tests of their own
+    if (CASES != "all") begin
+      if (CASES == "merge_reset") begin
+        $display("%s: underrun in a first fragment", NAME);
+        scenario_first_fragment_underrun();
+        $display("%s: core reset between fragments", NAME);
+        scenario_core_reset_between_fragments();
+      end else if (CASES == "xoff_preempt") begin
+        $display("%s: XOFF refresh while preempting", NAME);
+        scenario_pause_refresh_preempting();
+      end else begin
+        fail($sformatf("unknown case list %s", CASES));
+      end
+      if (errors == 0) $display("PASS %s", NAME);
+      else $error("%s: %0d errors", NAME, errors);
+      $finish;
+    end
+
     $display("%s: rx good frames", NAME);
     scenario_rx_good();
     if (error_interrupts != 0) fail("error interrupt without an error");
@@ -2029,6 +2269,8 @@ module mac_bench #(
     scenario_idle_errors();
     $display("%s: length limit", NAME);
     scenario_max_length();
+    $display("%s: jumbo frames", NAME);
+    scenario_jumbo();
     $display("%s: rx lane overflow", NAME);
     scenario_rx_overflow();
     $display("%s: tx frames", NAME);

@@ -15,6 +15,7 @@ module mm_loop_bench #(
 
   localparam realtime LINE_PERIOD = XGMII ? 6.4ns : 8.0ns;
   localparam int unsigned TX_FIFO_DEPTH = 32;
+  localparam int unsigned PORT_INDEX = 1;
   localparam int unsigned FRAMES = 6;
 
   // Offsets of the specification
@@ -38,6 +39,12 @@ module mm_loop_bench #(
   always #1.389ns clk = !clk;
   always #(LINE_PERIOD / 2) line_clk = !line_clk;
 
+  // Both directions of the port run on the one line clock and reset
+  wire rx_clk = line_clk;
+  wire tx_clk = line_clk;
+  wire rx_rst_n = line_rst_n;
+  wire tx_rst_n = line_rst_n;
+
   time_bcast_t bcast = '0;
   always @(posedge clk) bcast.now.ns <= 30'($realtime / 1ns);
 
@@ -46,6 +53,12 @@ module mm_loop_bench #(
   reg_req_t                                   req = '0;
   reg_rsp_t                                   rsp;
   logic                                       irq_error;
+  logic       [CELL_W:0]                      buffer_use = '0;
+  logic                                       mm_hold = 1'b0;
+  logic       [ 1:0]                          rx_ready = 2'b11;
+  logic                                       txrec_ready = 1'b1;
+  logic                                       tx_written_valid;
+  logic       [ 1:0][                    3:0] tx_written;
   logic                                       preempt_active;
   logic                                       irq_merge;
   logic       [ 1:0]                          rx_valid;
@@ -79,50 +92,7 @@ module mm_loop_bench #(
     xgmii_rxc  <= xgmii_txc;
   end
 
-  mtn_port #(
-      .PORT         (port_t'(1)),
-      .XGMII        (XGMII),
-      .TX_FIFO_DEPTH(TX_FIFO_DEPTH)
-  ) dut (
-      .clk_i           (clk),
-      .rst_ni          (rst_n),
-      .core_ready_i    (core_ready),
-      .reg_req_i       (req),
-      .reg_rsp_o       (rsp),
-      .time_bcast_i    (bcast),
-      .buffer_use_i    ('0),
-      .irq_error_o     (irq_error),
-      .mm_hold_i       (1'b0),
-      .preempt_active_o(preempt_active),
-      .irq_merge_o     (irq_merge),
-      .rx_valid_o      (rx_valid),
-      .rx_word_o       (rx_word),
-      .rx_ready_i      (2'b11),
-      .rx_flush_o      (rx_flush),
-      .tx_valid_i      (tx_valid),
-      .tx_word_i       (tx_word),
-      .tx_ready_o      (tx_ready),
-      .tx_space_o      (tx_space),
-      .tx_active_o     (tx_active),
-      .tx_flush_o      (tx_flush),
-      .txrec_valid_o   (txrec_valid),
-      .txrec_o         (txrec),
-      .txrec_ready_i   (1'b1),
-      .rx_clk_i        (line_clk),
-      .rx_rst_ni       (line_rst_n),
-      .gmii_rxd_i      (gmii_rxd),
-      .gmii_rx_dv_i    (gmii_rx_dv),
-      .gmii_rx_er_i    (gmii_rx_er),
-      .xgmii_rxd_i     (xgmii_rxd),
-      .xgmii_rxc_i     (xgmii_rxc),
-      .tx_clk_i        (line_clk),
-      .tx_rst_ni       (line_rst_n),
-      .gmii_txd_o      (gmii_txd),
-      .gmii_tx_en_o    (gmii_tx_en),
-      .gmii_tx_er_o    (gmii_tx_er),
-      .xgmii_txd_o     (xgmii_txd),
-      .xgmii_txc_o     (xgmii_txc)
-  );
+`include "port_dut.svh"
 
   int unsigned errors = 0;
 

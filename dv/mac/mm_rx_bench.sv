@@ -419,7 +419,7 @@ module mm_rx_bench #(
     so_far = model_data;
     foreach (payload[index]) so_far.push_back(payload[index]);
     if (packet.symbol_error || packet.body.size() < 64
-        || so_far.size() + 4 > int'(config_value.max_length) || so_far.size() > MAX_FRAME_BYTES) begin
+        || so_far.size() + 4 > int'(config_value.max_length) || so_far.size() > MAX_STORED_BYTES) begin
       model_data = so_far;
       model_abort();
     end else if (ends_with(packet.body, crc_octets(so_far, 1'b1))) begin

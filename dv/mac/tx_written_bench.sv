@@ -12,6 +12,7 @@ module tx_written_bench #(
   localparam realtime CORE_HALF = 1.389ns;
   localparam realtime LINE_PERIOD = XGMII ? 6.4ns : 8.0ns;
   localparam int unsigned TX_FIFO_DEPTH = 32;
+  localparam int unsigned PORT_INDEX = 0;
   localparam int unsigned ROUNDS = 24;
   localparam int unsigned WATCHDOG_NS = 20_000_000;
   localparam int unsigned ROUND_TIMEOUT = 40_000;  // core cycles
@@ -51,6 +52,14 @@ module tx_written_bench #(
   logic                                           tx_written_valid;
   logic       [     1:0][                    3:0] tx_written;
   logic                                           irq_error;
+  logic       [CELL_W:0]                          buffer_use = '0;
+  logic                                           mm_hold = 1'b0;
+  logic       [     1:0]                          rx_ready = 2'b11;
+  logic       [     7:0]                          gmii_rxd = '0;
+  logic                                           gmii_rx_dv = 1'b0;
+  logic                                           gmii_rx_er = 1'b0;
+  logic       [    63:0]                          xgmii_rxd = {8{8'h07}};
+  logic       [     7:0]                          xgmii_rxc = 8'hFF;
   logic                                           preempt_active;
   logic                                           irq_merge;
   logic       [     7:0]                          gmii_txd;
@@ -59,52 +68,7 @@ module tx_written_bench #(
   logic       [    63:0]                          xgmii_txd;
   logic       [     7:0]                          xgmii_txc;
 
-  mtn_port #(
-      .PORT         (port_t'(0)),
-      .XGMII        (XGMII),
-      .TX_FIFO_DEPTH(TX_FIFO_DEPTH)
-  ) dut (
-      .clk_i             (clk),
-      .rst_ni            (rst_n),
-      .core_ready_i      (core_ready),
-      .reg_req_i         (req),
-      .reg_rsp_o         (rsp),
-      .time_bcast_i      (bcast),
-      .buffer_use_i      ('0),
-      .irq_error_o       (irq_error),
-      .mm_hold_i         (1'b0),
-      .preempt_active_o  (preempt_active),
-      .irq_merge_o       (irq_merge),
-      .rx_valid_o        (rx_valid),
-      .rx_word_o         (rx_word),
-      .rx_ready_i        (2'b11),
-      .rx_flush_o        (rx_flush),
-      .tx_valid_i        (tx_valid),
-      .tx_word_i         (tx_word),
-      .tx_ready_o        (tx_ready),
-      .tx_space_o        (tx_space),
-      .tx_active_o       (tx_active),
-      .tx_flush_o        (tx_flush),
-      .txrec_valid_o     (txrec_valid),
-      .txrec_o           (txrec),
-      .txrec_ready_i     (txrec_ready),
-      .tx_written_valid_o(tx_written_valid),
-      .tx_written_o      (tx_written),
-      .rx_clk_i          (rx_clk),
-      .rx_rst_ni         (rx_rst_n),
-      .gmii_rxd_i        ('0),
-      .gmii_rx_dv_i      (1'b0),
-      .gmii_rx_er_i      (1'b0),
-      .xgmii_rxd_i       ({8{8'h07}}),
-      .xgmii_rxc_i       (8'hFF),
-      .tx_clk_i          (tx_clk),
-      .tx_rst_ni         (tx_rst_n),
-      .gmii_txd_o        (gmii_txd),
-      .gmii_tx_en_o      (gmii_tx_en),
-      .gmii_tx_er_o      (gmii_tx_er),
-      .xgmii_txd_o       (xgmii_txd),
-      .xgmii_txc_o       (xgmii_txc)
-  );
+`include "port_dut.svh"
 
   // TRACKER
   // Port 0 is the port under test and port 1 stays idle. Holding the
@@ -142,6 +106,7 @@ module tx_written_bench #(
       .tx_flush_i        ({1'b0, tx_flush}),
       .tx_written_valid_i({1'b0, tx_written_valid}),
       .tx_written_i      ({8'h00, tx_written}),
+      .tx_sent_i         ({16'h0000, dut.tx_sent_o}),
       .flush_busy_o      (flush_busy),
       .ret_valid_o       (),
       .ret_copy_o        (),
@@ -177,6 +142,7 @@ module tx_written_bench #(
       .rel_o             (),
       .sev_valid_o       (sev_valid),
       .sev_o             (sev),
+      .sev_ready_i       (1'b1),
       .tsev_valid_o      (),
       .tsev_o            (),
       .lane_projection_o (),
@@ -212,6 +178,8 @@ module tx_written_bench #(
     bit          has_event;
     stat_event_t event_seen;
     bit          after_flush;  // the event came after the round's flush pulse
+    bit          late;         // its latest start has passed, so the MAC returns it late
+    bit          recorded;     // its record is in the model's sent history
   } copy_info_t;
 
   copy_info_t  copies          [int unsigned];
@@ -227,6 +195,10 @@ module tx_written_bench #(
   int unsigned total_taken_sent = 0;
   int unsigned largest_written = 0;
   int unsigned second_flushes = 0;  // while the first walk waits
+  int unsigned total_lost_late = 0;  // late copies whose record a tx reset took
+  int unsigned late_written[2] = '{0, 0};  // late records written since the flush
+  bit          sent_history[2][$];  // sent bit of every record written, oldest first
+  int unsigned sent_checks = 0;
 
   // LANE FEED
   // One word per cycle over both lanes, as the read engine feeds them, and
@@ -248,10 +220,12 @@ module tx_written_bench #(
     info.has_event = 1'b0;
     info.event_seen = '0;
     info.after_flush = 1'b0;
+    info.late = 1'b0;
+    info.recorded = 1'b0;
     return info;
   endfunction
 
-  task automatic queue_copy(int unsigned lane, int unsigned length);
+  task automatic queue_copy(int unsigned lane, int unsigned length, bit late = 1'b0);
     bytes_t      data;
     tx_edit_t    edit;
     int unsigned words;
@@ -273,9 +247,13 @@ module tx_written_bench #(
         if (16 * word_index + index < length) word.data[8*index+:8] = data[16*word_index+index];
       end
       if (word.sof) word.side = 64'(edit);
+      // A latest start in another epoch is late whatever the time
+      if (late && word_index == 1)
+        word.side = 64'(latest_start_t'{valid: 1'b1, epoch: '1, sec: '0, ns: '0});
       tx_queue[lane].push_back('{word: word, id: id});
     end
     copies[id] = info_of(lane, length);
+    copies[id].late = late;
     round_ids.push_back(id);
   endtask
 
@@ -387,12 +365,14 @@ module tx_written_bench #(
       flush_seen = 1;
       if (!tx_written_valid) fail("written count not valid at the flush");
       for (int lane = 0; lane < 2; lane++) begin
-        if (32'(tx_written[lane]) != wire_since_flush[lane] % 16)
+        if (32'(tx_written[lane]) != (wire_since_flush[lane] + late_written[lane]) % 16)
           fail($sformatf("lane %0d: written count %0d at the flush, %0d copies left the wire",
-                         lane, tx_written[lane], wire_since_flush[lane]));
+                         lane, tx_written[lane], wire_since_flush[lane] + late_written[lane]));
         if (wire_since_flush[lane] > largest_written) largest_written = wire_since_flush[lane];
         wire_since_flush[lane] = 0;
+        late_written[lane] = 0;
       end
+      check_sent_bits();
       ignore_wire = 0;
     end
     if (rst_n && sev_valid) begin
@@ -409,6 +389,30 @@ module tx_written_bench #(
       end
     end
   end
+
+  // The records of a round follow the queue order of each lane: a copy that
+  // left the wire wrote sent=1, a late copy sent=0, and a cut copy none.
+  task automatic check_sent_bits();
+    foreach (round_ids[index]) begin
+      int unsigned id;
+      id = round_ids[index];
+      if (!copies[id].recorded && (copies[id].on_wire || (copies[id].late && copies[id].pending)))
+      begin
+        sent_history[copies[id].lane].push_back(copies[id].on_wire);
+        copies[id].recorded = 1'b1;
+      end
+    end
+    for (int lane = 0; lane < 2; lane++) begin
+      int unsigned known;
+      known = (sent_history[lane].size() < 8) ? sent_history[lane].size() : 8;
+      for (int k = 0; k < known; k++) begin
+        sent_checks++;
+        if (dut.tx_sent_o[lane][k] != sent_history[lane][sent_history[lane].size()-1-k])
+          fail($sformatf("lane %0d: sent bit of the record %0d before the last is %0d", lane, k,
+                         dut.tx_sent_o[lane][k]));
+      end
+    end
+  endtask
 
   // Outcome of every copy of a round, from the wire alone
   task automatic check_round();
@@ -445,6 +449,7 @@ module tx_written_bench #(
           fail($sformatf("copy %0d never left the wire but is counted as kind %0d", id,
                          info.event_seen.kind));
         if (!info.after_flush) fail($sformatf("copy %0d dropped before the flush", id));
+        if (info.late) total_lost_late++;
       end
     end
     round_ids.delete();
@@ -490,21 +495,39 @@ module tx_written_bench #(
   // every fourth round a second tx reset follows while the release claim
   // still holds the first walk, and the records lost in the first must
   // still count as sent.
+  //
+  // In every eighth round some express copies are late, between copies that
+  // are not, and the reset comes once every copy has been through the MAC.
+  // With every record held in the crossing, the late ones are lost in the
+  // flush and must count as drops.
   task automatic tx_reset_round(int unsigned round);
     int unsigned count[2];
     int unsigned target;
     int unsigned seen;
     int unsigned cycles;
     int unsigned first_flushes;
+    int unsigned late_count;
     bit          twice;
+    bit          with_late;
     twice = (round % 4 == 2);
-    count[0] = $urandom_range(1, MOST_PER_LANE);
+    with_late = (round % 8 == 4);
+    count[0] = with_late ? $urandom_range(3, MOST_PER_LANE) : $urandom_range(1, MOST_PER_LANE);
     count[1] = $urandom_range(0, MOST_PER_LANE);
     hold_percent = (round % 4 == 0 || twice) ? 100 : $urandom_range(60, 100);
     flush_seen = 0;
-    for (int lane = 0; lane < 2; lane++)
-    repeat (count[lane]) queue_copy(lane, $urandom_range(60, 300));
+    late_count = 0;
+    for (int lane = 0; lane < 2; lane++) begin
+      for (int index = 0; index < count[lane]; index++) begin
+        bit late;
+        late = with_late && lane == 0 && index > 0 && index < count[0] - 1 &&
+            (index == 1 || $urandom_range(0, 1) == 0);
+        late_count += late;
+        queue_copy(lane, $urandom_range(60, 300), late);
+      end
+    end
+    late_written[0] = late_count;
     target = $urandom_range(1, count[0] + count[1]);
+    if (with_late) target = count[0] + count[1] - late_count;
     cycles = 0;
     do begin
       @(posedge tx_clk);
@@ -512,7 +535,11 @@ module tx_written_bench #(
       seen = 0;
       foreach (round_ids[index]) if (copies[round_ids[index]].on_wire) seen++;
     end while (!(seen >= target && (collecting ? frame_bytes.size() >= 20 : (round % 3 == 0)))
-               && seen < count[0] + count[1] && cycles < ROUND_TIMEOUT / 2);
+               && seen < count[0] + count[1] - late_count && cycles < ROUND_TIMEOUT / 2);
+    if (with_late) begin
+      if (seen != target) fail("late round: a copy that is not late never left the wire");
+      repeat (50) @(posedge tx_clk);
+    end
     tx_reset_pulse();
     tx_queue[0].delete();
     tx_queue[1].delete();
@@ -553,6 +580,7 @@ module tx_written_bench #(
     ignore_wire = 1;
     frame_counts = 0;
     foreach (wire_since_flush[lane]) wire_since_flush[lane] = 0;
+    foreach (sent_history[lane]) sent_history[lane].delete();
     core_ready = 1'b0;
     tx_queue[0].delete();
     tx_queue[1].delete();
@@ -604,6 +632,9 @@ module tx_written_bench #(
     if (total_lost_sent == 0) fail("no record was lost in a tx reset");
     if (total_dropped == 0) fail("no copy was dropped by a tx reset");
     if (second_flushes == 0) fail("no second flush while a walk waited");
+    $display("%s: %0d late copies dropped with their record lost, %0d sent bits checked", NAME,
+             total_lost_late, sent_checks);
+    if (total_lost_late == 0) fail("no late copy lost its record in a tx reset");
     if (errors == 0) $display("PASS %s", NAME);
     else $error("%s: %0d errors", NAME, errors);
     $finish;

@@ -1,5 +1,6 @@
 -I../../rtl/include
 +incdir+.
++incdir+../mac
 ../../rtl/pkg/mtn_pkg.sv
 -F ../../rtl/common/common.f
 -F ../../rtl/time/time.f

@@ -1,4 +1,5 @@
 +incdir+.
++incdir+../mac
 ../../rtl/pkg/mtn_pkg.sv
 ../../rtl/mac/mtn_mac_pkg.sv
 ../mac/mac_tb_pkg.sv

@@ -1,4 +1,5 @@
 +incdir+../../rtl/include
++incdir+../frer
 ../../rtl/pkg/mtn_pkg.sv
 ../../rtl/egr/mtn_gate_pkg.sv
 ../../rtl/buf/mtn_psfp_pkg.sv
@@ -6,6 +7,10 @@
 ../../rtl/common/mtn_ram_1r1w.sv
 ../../rtl/egr/mtn_gate_modulo.sv
 ../../rtl/egr/mtn_gate_timeline.sv
+../../rtl/egr/mtn_gate_runs.sv
+../../rtl/egr/mtn_gate_remain.sv
+../../rtl/egr/mtn_gate_step.sv
+../../rtl/egr/mtn_gate_prepare.sv
 ../../rtl/egr/mtn_gate_clock.sv
 ../../rtl/egr/mtn_gate_list.sv
 ../../rtl/buf/mtn_psfp_meter.sv

@@ -345,50 +345,23 @@ module tb_psfp #(
   endfunction
 
   // DRIVERS
-  task automatic reg_access(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
-                            output logic [31:0] rdata, output bit error);
+  // Accesses wait for their answer without a limit
+  localparam longint unsigned REG_ANSWER_LIMIT = 64'hFFFF_FFFF_FFFF_FFFF;
+  localparam longint unsigned TABLE_ANSWER_LIMIT = 64'hFFFF_FFFF_FFFF_FFFF;
+
+  function automatic logic [3:0] access_strobe();
+    return 4'hF;
+  endfunction
+
+  task automatic table_slot();
     @(negedge clk);
-    reg_req = '{valid: 1'b1, write: write, addr: {4'd0, addr}, wdata: wdata, wstrb: 4'hF};
-    do @(negedge clk); while (!reg_rsp.ready);
-    rdata   = reg_rsp.rdata;
-    error   = reg_rsp.error;
-    reg_req = '0;
   endtask
 
-  task automatic reg_write(input logic [11:0] addr, input logic [31:0] wdata);
-    logic [31:0] rdata;
-    bit error;
-    reg_access(1'b1, addr, wdata, rdata, error);
-    if (error) begin
-      $error("register write 0x%0h refused", addr);
-      errors++;
-    end
-  endtask
-
-  task automatic reg_read(input logic [11:0] addr, output logic [31:0] rdata);
-    bit error;
-    reg_access(1'b0, addr, '0, rdata, error);
-    if (error) begin
-      $error("register read 0x%0h refused", addr);
-      errors++;
-    end
-  endtask
-
-  task automatic table_cmd(input logic [7:0] table_id, input tbl_op_e op, input int unsigned index,
-                           input logic [255:0] data, output tbl_rsp_t rsp);
-    @(negedge clk);
-    tbl_req = '{
-        valid: 1'b1,
-        table_id: tbl_id_e'(table_id),
-        op: op,
-        index: 16'(index),
-        data: data
-    };
-    @(negedge clk);
+  task automatic end_table_request();
     tbl_req.valid = 1'b0;
-    while (!tbl_rsp.done) @(negedge clk);
-    rsp = tbl_rsp;
   endtask
+
+`include "reg_table_access.svh"
 
   task automatic write_filter(input int unsigned stream, input bit clear);
     logic [255:0] data;

@@ -1,0 +1,8 @@
+-I../../rtl/include
+../../rtl/pkg/mtn_pkg.sv
+-F ../../rtl/common/common.f
+-F ../../rtl/time/time.f
+-F ../../rtl/mac/mac.f
+mac_tb_pkg.sv
+mac_bench.sv
+tb_mac_merge_reset_xgmii.sv
