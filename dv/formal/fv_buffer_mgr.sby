@@ -1,19 +1,22 @@
 [tasks]
-bmc
-cover
+bmc cells8 check
+cover cells8 reach
+bmc_links links check
+cover_links links reach
 
 [options]
-bmc: mode bmc
-bmc: depth 23
-cover: mode cover
-cover: depth 23
+check: mode bmc
+reach: mode cover
+cells8: depth 23
+links: depth 30
 
 [engines]
-bmc: abc bmc3
-cover: smtbmc yices
+check: abc bmc3
+reach: smtbmc yices
 
 [script]
-read_slang -DFORMAL -DSYNTHESIS -I. -G N_CELLS=8 --top fv_buffer_mgr mtn_pkg.sv mtn_store_pkg.sv mtn_ram_1r1w.sv mtn_sync_fifo.sv mtn_buffer_mgr.sv fv_buffer_mgr.sv
+cells8: read_slang -DFORMAL -DSYNTHESIS -I. -G N_CELLS=8 --top fv_buffer_mgr mtn_pkg.sv mtn_store_pkg.sv mtn_ram_1r1w.sv mtn_sync_fifo.sv mtn_buffer_mgr.sv fv_buffer_mgr.sv
+links: read_slang -DFORMAL -DSYNTHESIS -DFV_EAGER -I. -G N_CELLS=4 --top fv_buffer_mgr mtn_pkg.sv mtn_store_pkg.sv mtn_ram_1r1w.sv mtn_sync_fifo.sv mtn_buffer_mgr.sv fv_buffer_mgr.sv
 prep -top fv_buffer_mgr
 
 [files]

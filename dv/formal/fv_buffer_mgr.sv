@@ -119,6 +119,19 @@ module fv_buffer_mgr
     end
   end
 
+  // The eager environment reads a link wherever it may and never splices,
+  // so that a short run reaches link reads.
+  logic       read;
+  logic [1:0] release_slot;
+
+`ifdef FV_EAGER
+  assign read         = 1'b1;
+  assign release_slot = 2'b00;
+`else
+  assign read         = read_i;
+  assign release_slot = release_i;
+`endif
+
   assign pop = init_done && take_i && free_ok && !link_pending_q &&
       (!open_q.valid || (open_q.cells < frame_cells_t'(N_CELLS)));
   assign pop_port = open_q.valid ? open_q.port : port_t'(port_i[0]);
@@ -133,8 +146,8 @@ module fv_buffer_mgr
   assign commit_cells = open_q.cells;
 
   // Slot 0 stays parked while its link read is out
-  assign splice_go[0] = release_i[0] && slot_q[0].valid && (read_wait_q == '0) && !rd_req;
-  assign splice_go[1] = release_i[1] && slot_q[1].valid;
+  assign splice_go[0] = release_slot[0] && slot_q[0].valid && (read_wait_q == '0) && !rd_req;
+  assign splice_go[1] = release_slot[1] && slot_q[1].valid;
   assign splice_drop = drop_i;
 
   // Two splices in one cycle take one queue each
@@ -183,7 +196,7 @@ module fv_buffer_mgr
     end
   end
 
-  assign rd_req = init_done && read_i && (phase_q == 2'd1) && slot_q[0].valid &&
+  assign rd_req = init_done && read && (phase_q == 2'd1) && slot_q[0].valid &&
       (slot_q[0].cells > frame_cells_t'(1)) && (read_wait_q == '0);
   assign rd_cell = slot_q[0].head;
 
@@ -316,8 +329,12 @@ module fv_buffer_mgr
 
   always_ff @(posedge clk_i) begin
     if (rst_ni && started_q) begin
+`ifdef FV_EAGER
+      cover (read_wait_q == 3'd1);
+`else
       cover (pop && (owned_count == (ADDR_W + 1)'(3)));
       cover (splice_go[0] && splice_go[1] && pop);
+`endif
     end
   end
 `else
