@@ -188,8 +188,8 @@ requirements and the changed specification only: copies counted per frame
 in the drop counters, copies counted as sent after a tx reset from the
 port's count of records written, R-tag edits on host copies, the head copies
 of the egress queues held in flops, and the scheduler's too-long rule. The
-review ended as the round closed, so only TR-1, TR-6 and TR-7 have been
-acted on.
+review ended as the round closed, and TR-2 to TR-5 were fixed in the
+round after it.
 
 .. list-table::
    :header-rows: 1
@@ -218,33 +218,45 @@ acted on.
        eight entries of the lookahead, so the copy is never admitted, and
        the window lasts long enough, so the too-long rule never drops it.
      - high
-     - None yet. An exact ``remain`` from a per-entry index of the next
-       close, prepared with the list, would remove it.
-     - none (known issues)
+     - Each list gets a run table, built by a backward walk before the
+       list becomes oper, which gives the time to every class's next close
+       for any list. The too-long rule compares each head copy with the
+       longest usable window of its class, and the ``ADMIT`` window count
+       is gone.
+     - ``tb_gate_engine`` (exact time left past eight entries),
+       ``tb_sched_windows``, ``tb_top_gates`` (a window of 17 entries)
    * - TR-3
      - A preemptable copy selected 60 ns before a hold reaches MAC tx under
        the hold, comes back late after the release, and is selected again in
        the next gate cycle, without end.
      - medium
-     - None yet. The scheduler now keeps preemptable classes ineligible
-       while the hold is high, which narrows the case to the cycles before
-       MAC tx sees the hold.
-     - none (known issues)
+     - A preemptable copy on a port with preemption active is admitted
+       only if its first fragment ends before the next hold less the hold
+       advance, and its class's usable window is the run clear of holds, so
+       a class open only under a hold has its head copy dropped.
+     - ``tb_gate_engine`` (time to the hold, hold-free windows),
+       ``tb_sched_windows``
    * - TR-4
      - Ten ports reset their tx side together with ingress at line rate.
        The walks send 160 egress events, one per cycle, and the eight-entry
        statistics FIFO reaches 19.
      - medium
-     - None yet. Backpressure from the statistics FIFO to the egress event
-       arbiter would remove it.
-     - none (known issues)
+     - The statistics unit has a ready on its egress input, low while fewer
+       than three entries are free. Tx records, the walk after a tx reset
+       and the read engine's own drops wait for it. Ingress events never
+       wait.
+     - ``tb_stats`` (ready held low in long bursts),
+       ``tb_egress_resets_multi`` (all ten ports reset together),
+       ``tb_top_reset_alltx``
    * - TR-5
      - A late copy's record is lost in a tx reset, and the copy is counted
        as sent although it never left.
      - medium
-     - None yet. The port would have to keep the outcome bits of its last
-       records through the reset.
-     - none (known issues)
+     - Each port lane keeps the sent bit of its last eight records, and
+       the walk reports a lost record as sent only when that bit is set. A
+       lost late or discarded record is a port-reset drop.
+     - ``tb_tx_written_gmii``, ``tb_tx_written_xgmii``,
+       ``tb_egress_resets_multi``, ``tb_top_reset_alltx``
    * - TR-6
      - A second tx reset of a port 50 cycles after the first, while the
        first walk waits, sets the lost count to zero, so copies that left
@@ -263,3 +275,68 @@ acted on.
        MAC specification now says so, and that the second tag is payload.
      - ``tb_host_rtag`` (double-tagged frames); no line-port test sends a
        double-tagged R-tag stream
+
+Review of the closure changes
+=============================
+
+The changes planned for timing closure (lane FIFO depth in core-domain RAM,
+write and read slots ranked by speed, express copies first at enqueue, run
+tables for admission, one shared stream gate engine, backpressure on the
+statistics input, oversize frames) were read by one reviewer in the same
+way. CR-3 and CR-4 are fixed. The others belong to changes that are not
+built yet, and ``doc/known_issues.rst`` lists them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 28 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - CR-1
+     - A tx reset of a 10G port in mid-copy flushes the crossing but not a
+       core-side RAM FIFO behind it, so the MAC joins the rest of one copy
+       to the next copy's sideband and sends it with a good FCS.
+     - high
+     - The core-side FIFO and the sideband queue are flushed by the same
+       reset handshake, credits are reloaded after it, and the scheduler
+       skips the port until its lost copies are counted. The lane FIFOs are
+       still flop arrays with no core-side RAM FIFO, so this applies when
+       that change is built.
+     - not built
+   * - CR-2
+     - The 10G express latency budget left out the 1G express lanes served
+       ahead of a 10G one at the write side, the second burst slot, the
+       enqueue of one frame's copies and the tag edit, about 520 ns in all.
+     - high
+     - The write side serves 10G express lanes first, and the budget lists
+       every term.
+     - not built (``tb_perf_tsn_1518`` misses the 10G target)
+   * - CR-3
+     - A 292-byte copy of a class open 2,500 ns per cycle at 1 Gb/s is
+       shorter than the window but never fits with the path bound, so it is
+       neither sent nor dropped. A preemptable class open only between holds
+       behaves the same.
+     - high
+     - The usable window is the open run less the lane's path bound, and
+       for a preemptable class with preemption active the run up to the
+       next hold less the hold advance, against its first fragment.
+     - ``tb_sched_windows``, ``tb_gate_engine``
+   * - CR-4
+     - A change whose base time is in the past takes effect before the walk
+       of the new list has finished, so admission reads stale values and
+       admits a frame into the new list's closed window.
+     - medium
+     - Each run table has a valid flag. Until it is set every class closes
+       at Tc at the latest and the pending list takes no part in the
+       too-long rule.
+     - ``tb_sched_change``, ``tb_top_gate_midframe``
+   * - CR-5
+     - A stream gate judged at commit drops a frame that ended inside its
+       window when the commit waited under load, and passes it when idle.
+     - medium
+     - Judge the gate, and take its internal priority, at the frame's
+       ingress SFD time. The stream gates are still judged at commit.
+     - not built

@@ -13,24 +13,40 @@ Features not built
   unknown values, and the fast corner have not been run. Hold timing has not
   been checked.
 * ``make coverage`` is not part of ``make ci`` and has not passed on this
-  tree. The only run was stopped after 31 of its 67 tests, and from its cost
-  the whole target needs about 9 CPU-hours, about three hours of its three
-  jobs, far beyond the CI's budget, most of it compiling each test's model. The figures count the unit,
-  register and ring tests only, because each top-level test is a whole-switch
-  build of several CPU-minutes under Verilator, so logic reached only from
-  the top level counts as missed. Exclusions name line numbers, so they must
-  be moved by hand when the RTL around them changes.
-* ``make ci`` took 99 minutes on 8 cores with a synthesis beside it, far
-  above the half hour aimed at, because each 1,518-byte line-rate run
-  (``tb_perf_linerate_1518`` and ``tb_perf_tsn_1518``) simulates 24.6 ms of
-  the whole switch.
-* Two of the test plan's cover points are known misses: no test enables the
-  link-local trap to the host, and the model has no point for a latency
-  sample next to a step.
-
-Targets
-=======
-
+  tree, so line and branch coverage is unmeasured in CI. It builds one Verilator
+  model per top-level harness and runs the top-level tests in it, but no
+  complete run has finished. The cell switch harness ``tb_top`` builds, and
+  every test in it stops at time zero on a null handle in
+  ``tb_top_merge_verify`` (``watch_verifies`` waits on a partner's merge
+  receiver before the partner registers it), so there are no cell switch
+  counts. The only counts are those of ``tb_bridge_ring`` alone, 74.6% of the
+  drive bridge's lines and 65.5% of its branches, without
+  ``tb_bridge_smoke`` and ``tb_bridge_regs``.
+* ``make coverage`` does not fit the 12 minutes of four jobs aimed at in CI.
+  The cell switch harness is about 300 MB of C++: its Verilator step took
+  about 10 CPU-minutes, which no job count shortens, and its compile at
+  ``-O0`` about 20 more. ``tb_top_trap`` ran 3.4 CPU-minutes under
+  Verilator at ``-O0`` and ``tb_bridge_ring`` 3 at ``-O1``. From these we
+  expect the whole target to need about two CPU-hours, roughly 35 minutes of
+  four jobs.
+* Under Verilator's random start, which also reaches the testbench's own
+  variables, ``tb_bridge_ring`` fails (a frame that is no motion copy reaches
+  node 0), so the coverage runs start every variable at zero.
+* ``make ci`` has not been timed whole since the full-size line-rate runs
+  left it for ``make perf`` and CI took their short form
+  (``make perf-short``, a twentieth of the frames), and by its parts it does
+  not yet fit the half hour on 8 cores. It took 99 minutes before, most of it
+  the two 1,518-byte runs, which simulate 24.6 ms each (about two CPU-hours
+  each at the rate of their short form). The parts measured since, in CPU
+  time on a machine shared with other work, are ``lint`` 136 s, ``elab`` 7 s,
+  six of the seven runs of ``perf-short`` 2,094 s together (124 s to 523 s
+  each, ``tb_perf_latency`` not timed), and top-level tests from 67 s
+  (``tb_top_trap``) to 625 s (``tb_top_gates``) a seed. An earlier
+  ``make test`` logged 178 runs in 94 CPU-minutes before it was stopped.
+  From these we expect about 210 CPU-minutes for ``test``, 40 for
+  ``perf-short``, 30 to 40 for ``mutants`` and 15 for ``formal``, ``lint``
+  and ``elab``, about 300 in all, or at least 38 minutes of 8 cores before
+  the two CPU-hours of ``coverage`` estimated above.
 * Express latency at 10 Gb/s with every feature on and every port at line
   rate misses the 0.5 us target (see ``tb_perf_tsn_1518`` below). The
   specification's bound for an express lane with every lane loaded is 790
@@ -61,26 +77,26 @@ Each of these is in ``dv/known_failures.txt``.
   path bound for an express lane with every lane of the switch loaded is 790
   ns at 10 Gb/s, so the target holds only while fewer lanes compete for read
   slots.
-
-Open findings of the third review
-=================================
-
-These faults were shown by the review of this round's changes
-(``doc/design_review.rst``) and are not fixed yet.
-
-* TR-2: with the eight-entry lookahead, a copy that needs a class open for
-  longer than eight entries ahead is never admitted, and the too-long rule,
-  which now counts a window as fit when it lasts long enough, never drops
-  it, so the class is blocked while the list runs.
-* TR-3: a preemptable copy selected just before a hold and returned late
-  after it can be selected and returned again every gate cycle, because the
-  too-long rule counts its window as fit.
-* TR-4: the walk after a tx reset sends one statistics event per cycle, and
-  resets of several ports together can overflow the eight-entry egress
-  event FIFO of the statistics unit, which has no backpressure. The review
-  computed a peak of 19 entries with all ten ports reset together.
-* TR-5: a lost record of a copy that was late counts the copy as sent, so
-  the wire shows one copy fewer than the statistics.
+* ``tb_perf_tsn_1518`` in ``make perf-short`` (seed 1, listed as
+  ``tb_perf_tsn_1518.1.short``): one express frame also takes 551.5 ns at 10
+  Gb/s, and with a twentieth of the frames no frame is preempted on ports 6
+  and 7, which the test requires of every port. No frame was lost.
+* ``tb_sched`` (seeds 1 to 4 and 6) and ``tb_sched_windows`` (seed 2):
+  ``hold_remain`` reads 0 in single samples taken 0.1 to 18 us before the
+  hold next rises, with the hold low and no change or step pending, where
+  the gates specification gives the time to that rise less
+  ``HOLD_ADVANCE`` and 6 ns. Admission is only pessimistic in those cycles.
+* ``tb_sched`` (seeds 1 and 4): a preemptable class 1 copy selected when its
+  class closes 200 ms later carries no latest start, because ``remain`` is
+  all ones past 2^24 - 1 ns. Express frames of two classes loaded without
+  a pause keep it off the wire until 7 to 40 us after its class closed, and
+  MAC tx has nothing to check it against. A latest start for such copies
+  (the saturated bound, for example) would close this.
+* ``tb_sched`` (seed 3) and ``tb_sched_sr1`` (seed 1): a head copy that fits
+  no window of the running list is dropped 400 cycles to 4.8 us after it
+  could be (in ``tb_sched_sr1`` a copy back at the front of its lane after
+  a forced late return, 4.8 us after the Tc of the list it does not fit).
+  The specification drops it as soon as its admission flag is current.
 
 Weaknesses
 ==========
@@ -128,10 +144,12 @@ MAC
   low word first.
 * A tx underrun cannot be prevented by the MAC. It relies on the read
   engine's start rule, and is counted if it happens.
-* The count of records written is a tx-domain flop that only the core reset
-  clears. A tx reset that lands on the clock edge of a record write leaves
-  the count before or after that record, so the copy may count as a
-  port-reset drop although it left the wire.
+* The count of records written and the ring of their sent bits are tx-domain
+  flops that only the core reset clears. A tx reset that lands on the clock
+  edge of a record write leaves the count before or after that record, so
+  the copy may count as a port-reset drop although it left the wire, and
+  when the count takes the record but the ring does not, the record reads
+  with the sent bit of the record eight before it.
 
 Forwarding
 ----------
@@ -157,8 +175,6 @@ Store
   cell limit counts every queued copy in full.
 * An express frame can wait behind two frames at commit (the one being
   enqueued and the one in the commit stage), one more than the plan allows.
-* Frames over 32 cells are asserted against, not handled, so the MAC's
-  maximum length must stay at or below 2,048 stored bytes.
 * The release FIFO holds 16 releases. The egress side releases at most one
   copy per read slot, which keeps it far from full.
 * The store's bench never sends events without a stream.
@@ -172,9 +188,13 @@ Egress
   of that class, so the specification allows it only while the port is idle.
 * A tx record with no pending copy is dropped with no count. Only an
   assertion reports it.
-* A copy whose record a tx reset lost counts as sent even when the record
-  said late or discarded, because the port reports only how many records
-  were lost, not what they said.
+* A late copy whose record a tx reset lost is dropped as a port-reset drop
+  rather than returned for a later window, and it is not counted in
+  ``LATE``.
+* While the statistics ready is low the tracker takes no tx record, a late
+  one included, so a long hold of the statistics input can delay late
+  copies and fill a lane's pending copies. No test holds it longer than 60
+  cycles at a time.
 * The strict-priority and order checks of the unit bench read the dequeue
   signals inside the egress side.
 
@@ -199,44 +219,65 @@ MAC merge
 * A hold shorter than about two tx cycles may not be counted. A PAUSE frame
   received as preemptable is delivered as data. The content of a verify
   mPacket is not checked.
-* Core reset in mid-fragment, an underrun inside a fragment and the XOFF
-  refresh while preempting are not tested.
+* The XOFF refresh test allows each XOFF to wait up to 3,000 byte times for
+  the packets ahead of it. The specification gives no bound for that wait
+  while a frame is being preempted.
 
 Gates and scheduler
 -------------------
 
+* Until the walk of a pending list has ended (up to 538 cycles after the
+  request), only the running list's windows count for the too-long rule, so
+  a head copy that fits only the new list is dropped if it reaches the head
+  in that time.
+* Express frames can keep a preemptable copy off the wire past its latest
+  start in gate cycle after gate cycle (one copy of ``tb_sched`` seed 3 came
+  back late five times). The check that no copy comes back late more than
+  three times runs in ``tb_sched_windows`` only, where the express load is
+  light.
+* The scheduler testbench does not model which copies compete for a lane,
+  so the check that a head copy that fits leaves within two gate cycles
+  runs only in the parts of ``tb_sched_windows`` where one class per lane is
+  loaded.
 * Departures from IEEE 802.1Q in the list engine: a ConfigChange while one is
   pending is refused and counted, the admin values are taken at the request,
   the cycle time extension must be below the cycle time, entries must last
   32 ns or more, and a change is accepted 300 cycles after its request.
 * After a step, an entry that starts less than 31 ns after the new time can
   land up to 11 cycles late, and hold ignores its advance for those cycles.
-* The lookahead holds eight entries, so ``remain`` is below the truth for a
-  class that stays open longer, and after a change or step it is 0 or below
-  the truth while the lookahead refills, which takes up to 21 cycles for a
-  close eight entries ahead. Admission is then pessimistic. The
-  too-long rule also measures each window's length, so it no longer drops a
-  copy that fits, but a copy that needs a class open for longer than the
-  lookahead reaches is then never admitted and never dropped (TR-2 above).
-* A preemptable class that is open only under hold keeps its head copy, and
-  the cells of its queue, until another list comes, because the too-long
-  rule does not look at the hold.
-* Hold is seen by the scheduler without the synchronizer delay of MAC tx, so
-  a preemptable copy selected in the last cycles before a hold rises can be
-  held and come back late.
+* ``remain`` and ``hold_remain`` are 0 for 8 cycles after a new list takes
+  effect and after a step, while the run table read passes its pipeline. A
+  run that lasts more than 2^20 - 1 ns past the end of the current entry is
+  taken as ending there.
+* While a change is pending, a class that stays open through a whole old
+  cycle and into the next one, which the change extends to Tc, is bounded
+  by that cycle's regular end. Only the cycle in progress is checked for
+  the extension.
+* A step that takes a pending list into force before its run table is built
+  (at most 256 cycles after the acceptance) leaves every class at ``remain``
+  0 until the walk ends.
+* The window figures take ``HOLD_ADVANCE`` when the list is walked, so a
+  later change of the advance is seen by the too-long rule only with the
+  next list. A hold advance must still stay within the eight entries of the
+  lookahead that drives ``hold``.
+* With ``EXTERNAL_GATES`` (testbenches only) the window figures are
+  measured from the gate status that the testbench drives, not taken from a
+  run table.
 * A step that becomes pending while a change is being prepared cancels the
   change and counts it as an error.
-* The too-long rule depends on software setting ``ADMIT`` to the class's
-  windows per gate cycle plus one. A step, a new list or a new ``ADMIT``
-  value restarts the counts, so a copy that can never fit is dropped later
-  when these come often, and a new list is marked in the gate status only
-  once some class is closed.
-* A copy selected before a configuration change keeps the old list's latest
-  start, and a copy takes the latest start of an earlier copy of its queue
-  still in flight, so it can be late from birth and lose its window.
+* A copy selected while its class has no close within 2^24 - 1 ns carries
+  no latest start. A step announced after the selection can bring a close
+  near, and the copy can then start after it, because MAC tx checks only a
+  valid latest start. The scheduler testbench's new checks show it in
+  ``tb_sched`` seeds 1 and 4.
+* A copy behind an earlier copy of its queue in flight still takes that
+  copy's latest start when it is earlier, so that order holds. It can then
+  be late although it would have fit its own window, but it is never given
+  a latest start that has already passed.
 * A late copy at the front of its lane blocks the returned copies of other
-  classes behind it. ``TX_OVERRUN`` misses a preempted frame stretched only
-  by the express frames between its fragments.
+  classes behind it, because the lane keeps one returned FIFO.
+  ``TX_OVERRUN`` misses a preempted frame stretched only by the express
+  frames between its fragments.
 * Line copies release their cells at the tx record, so the store holds up to
   about 8 more copies per line lane than before.
 
@@ -261,9 +302,13 @@ Per-stream filtering and policing
 Frame replication and elimination
 ---------------------------------
 
-* Latent error test and reset periods are global registers, where the
-  standard has one pair per function. The recovery tick is a count of core
-  cycles, not PTP time.
+* The recovery tick is a count of core cycles, not PTP time, so the latent
+  error periods of each function count core-cycle ticks.
+* A sweep visit tests a record against the tick current at the visit, so a
+  tick that comes while a sweep runs is seen by the records visited after
+  it, one sweep early. The unit test keeps ticks far apart from sweeps.
+* The latent period compare added to the recovery update stage has not been
+  timed by synthesis since it was added.
 * Individual recovery has two records per stream, one for the configured
   ingress port and one for every other port.
 * The host port, like the MAC tag editor, looks for the R-tag only at byte
@@ -285,9 +330,9 @@ Statistics and registers
 
 * A ``SELECT`` write during a snapshot sweep, and a read of the average,
   hold the whole AXI4-Lite bus (up to about 1,000 and 57 cycles).
-* The statistics input FIFOs are 8 deep with no backpressure. A full-rate
-  burst on both inputs for more than 16 cycles would overflow (asserted),
-  which the ingress and egress event rates do not allow.
+* The egress ready keeps room for three events, one more than the egress
+  side needs, because the merge drains the FIFO at least every other cycle.
+  This costs no throughput at the rates the switch produces.
 * A ``CONTROL`` write in the cycle a timed snapshot starts is specified but
   not tested.
 * Frames that enter from the host port have no monitored ingress stamp, so
@@ -300,14 +345,17 @@ Top-level testbench
   shifts the later matches. ``tb_top_merge_verify`` has partners that answer
   verify late or never, with ``addFragSize`` 1 and 2, but few preemptions on
   GMII and none at ``addFragSize`` 3.
-* Two cover points of the test plan are not reached at the top level. A gate
-  change in the middle of a frame does not happen in ``tb_top_gates``,
-  because length-aware admission keeps frames clear of the change. A tx
+* One cover point of the test plan is not reached at the top level. A tx
   record lost in a tx reset cannot be made from the pins, because every
   record has crossed by the time the reset is seen (``tb_tx_written_gmii``
-  and ``tb_tx_written_xgmii`` cover it in the port).
-* ``tb_bridge_ring`` checks delivery but not the statistics or the
-  per-stream invariant.
+  and ``tb_tx_written_xgmii`` cover it in the port). A gate change in the
+  middle of a frame is reached by ``tb_top_gate_midframe`` only, because
+  in ``tb_top_gates`` length-aware admission keeps frames clear of the
+  classes that a change closes.
+* ``tb_bridge_ring`` breaks and repairs its links only between frames, so
+  that every copy arrives whole and its statistics are exact. A link cut in
+  the middle of a frame is not tested on the ring. Its latency figures are
+  checked for count and order only.
 * The model has no buffer admission. In ``tb_top_exhaust`` best-effort loss
   is allowed and bounded by the counters, and only motion frames must arrive.
 * Copies that end within 16 core cycles of an offset step may be counted on
@@ -348,22 +396,99 @@ Formal proofs
   unbounded proof did not finish in 400 s. The proof with resets at any time
   found a stale acknowledge completing a new request, which is fixed and
   replayed by ``tb_fv_async_fifo_cex``. Random simulation never hit it.
-* The buffer manager proof is bounded to 23 cycles, 9 of them the init
-  sweep, so the link-read property is checked in simulation only. It takes
-  one frame at a time, and running out of cells, port counters and resets in
-  mid-run are not explored.
+* The buffer manager proof at 8 cells is bounded to 23 cycles. The link-read
+  property is proved only in a 4-cell run bounded to 30 cycles, in which the
+  environment reads at every chance and never splices, so link reads after
+  cells have come back through a splice are checked in simulation only.
+  It takes one frame at a time, and running out of cells at full size, port
+  counters and resets in mid-run are not explored.
+* The queue manager proof is bounded to 14 cycles, 5 of them the init sweep,
+  and uses 3 of its 16 queues with 4 entries. Beyond that depth the solver
+  time more than doubles per cycle, and ABC ``pdr`` did not finish the
+  unbounded proof in five minutes.
+* The sequence recovery proof is bounded to 14 cycles, which reach a few
+  frames after the first configuration write. The next step did not finish
+  in two minutes. It checks the pass decision of two functions with numbers
+  from a window of 8. Counters, latent error detection, table reads and
+  tagless frames are not proved.
 * The RAM form of the single-clock FIFO and every mid-traffic reset are
-  checked in simulation only. The egress queue manager has no proof.
+  checked in simulation only.
+* The eqy proof of M44 is split by eqy into about 1,700 partitions, one per
+  bit of the wide records and counters, and takes most of the formal target's
+  time. Grouped into fewer partitions, it left partitions that the solvers
+  did not finish in a few minutes.
+* The SymbiYosys miter of M50 did not finish within the 15 minutes that
+  ``make formal`` gives a proof. After 14 minutes its model was still being
+  converted for the solver, so ``make formal`` fails while M50 is listed in
+  ``dv/mutants/equivalent.tsv``.
 
 Mutants
 -------
 
+The table holds 77 rows. M47 to M84 come from a second draw over every RTL
+file that had no row, about one row per 300 lines of logic, with the small
+files of a unit drawn as one group (``dv/mutants/draw --seed second-draw
+--plan dv/mutants/draw_groups.txt``). The gate engine and scheduler files
+were left out of that draw because they were being rewritten, and so were
+the models of the PDK's RAM macros (``rtl/common/asap7/``), which are not
+taped out. From this draw on, a line is drawn only if its text is unique in
+its file, so that the runner can still find it after edits above it.
+
+* M50 and M61 survive with no test, proof or waiver. Both waivers are
+  taken, so they are listed by id in ``dv/known_failures.txt``, and
+  ``make mutants`` reports them as surviving known issues instead of failing.
+  The requirement that every survivor be killed or proved is not met for
+  these two.
+* M61 keeps a stale lost-record count when a tx reset of
+  a port comes after a walk that ended with records left over. A count is
+  left over only when a tx reset finds more lost records on a lane than
+  copies pending there. That needs the MAC to write a record for a copy that
+  is not pending, which the specification rules out and the tracker flags
+  as ``RecordWithoutCopy`` when such a record is taken. While every record
+  belongs to a pending copy, each walk step takes one lost record, the
+  count is zero when the walk ends, and both sides agree. A monitor of the
+  stale state in a copy of the mutant saw none in five runs of
+  ``tb_egress_resets`` and ``tb_egress_resets_multi``, whose tx resets
+  found lost records 22 times in one of them. A proof would need a model of the MAC's records, which we
+  have not written, and both waivers are taken.
+* M50 (``rd_req_i`` raised in every read slot) makes the buffer manager read
+  a link in every slot. This changes ``rd_next_o`` only outside word 0 of a
+  read cell, where the specification leaves it undefined, and delays the
+  free-list prefetch by one cycle at most, never past the next slot grant.
+  eqy cannot prove it because the outputs do differ, so a SymbiYosys miter
+  of the store and its mutated copy checks the defined outputs instead,
+  bounded at 24 cycles at one line port with 8 cells. Its cover task reaches
+  word 0 of a read cell at cycle 13. The bounded proof has not finished yet.
+  Reading and flattening the two stores takes about 5 minutes. Bitwuzla
+  then took over a minute a cycle from cycle 10 and Yices from cycle 7, and
+  ABC, after 9 minutes of conversion, was at cycle 7 when we stopped it. No
+  run found a failure. The miter stays in ``dv/mutants/equivalent/`` but
+  is not listed in ``dv/mutants/equivalent.tsv``, so ``make formal`` does not
+  run it, until it is made smaller or given more time.
+* M62 adds a loop pass that writes past the end of ``lane_projection_q``,
+  which changes nothing. eqy proves it at one line port in about 90 s once
+  every matched net is grouped into one partition. With a partition for
+  each bit it had not finished on the tracker in any of five tries of up to
+  10 minutes.
+* M17 stays waived. eqy cannot prove it, because its two sides differ only
+  while ``stage_count_q`` is 3, which no run from reset reaches, and eqy
+  starts the mutated side from any state.
+* M84 is proved equivalent at one port of each kind with the bridge's table
+  sizes, not at the size of the cell switch.
+* M35 is waived: its eqy proof was made on the gate engine before the timing
+  change and the rerun did not finish. The equivalence proofs of
+  ``dv/mutants/equivalent.tsv`` run in ``make formal``.
+* M53 and M83 needed new checks. ``tb_store_pool`` sends one frame longer
+  than an 8-cell pool and checks that the pool holds exactly 8 cells, and
+  ``tb_top_regs`` and ``tb_bridge_regs`` check that AXI4-Stream ``tready``
+  stays low during a core reset.
 * Seven rows left the mutant table because rewrites removed their lines or
   left their text in several places (M08, M13, M14, M18, M36, M37, M38). M37
   had survived and was not proved equivalent before its line went.
-* M35 is waived: its eqy proof was made on the gate engine before the timing
-  change and the rerun did not finish. M33 and M44 are proved equivalent by
-  scripts that are run by hand, not in CI.
+* The whole table has been run with two jobs only, on a machine shared with
+  other simulations (load near 80 on 8 cores), in 962 s. Its rows took
+  1,787 s together, the longest 162 s (M84), so four jobs should take about 8
+  minutes against the 12 aimed at, but no run with four jobs has been made.
 
 Physical design
 ---------------

@@ -111,7 +111,9 @@ Tests
    * - ``tb_top_trap``
      - gPTP and LLDP from every port go to the host only, with ingress port,
        reason and an ingress timestamp within one line period. Other
-       link-local frames are dropped and counted as filter drops.
+       link-local frames are dropped and counted as filter drops, and sent
+       again with ``LINK_LOCAL_TRAP`` set for one of their two addresses,
+       which then goes to the host with reason link-local.
      -
    * - ``tb_top_host``
      - Host frames with a port mask leave exactly those ports unchanged,
@@ -170,7 +172,38 @@ Tests
        traffic on every other port, for 1,000 gate cycles on the 10G ports.
        On the wire no closed class starts a frame and none ends after its
        close. Change times, oper registers and the interrupt are checked.
-     - DR-4, DR-10
+       The second list of port 3 keeps classes 0 to 3 open over 17 entries
+       of 200 ns, of which their frames need more than eight.
+     - DR-4, DR-10, TR-2
+   * - ``tb_top_gate_midframe``
+     - Four changes on each of a 1G and a 10G port between two lists, each
+       landing on a cycle boundary with one class open in the old list's
+       last entry and the new list's first entry and another class closed by
+       the new list. Two long frames of each class reach the switch just
+       before the old list's last entry opens, so the second frame of the
+       class kept open is on the wire at Tc. Every frame is checked on the
+       wire against the model of both lists, at least one frame per port
+       must be on the wire at a change, and none is dropped as too long.
+     - CR-4
+   * - ``tb_top_reset_alltx``
+     - The tx sides of all ten ports reset together for 3 us in the middle
+       of line-rate traffic on every port, while two gated ports with a
+       short path bound return copies late. Per stream, frames in times
+       copies equal frames out plus counted drops, the sent count equals
+       what the partners saw, and every port carries traffic again. The
+       gated ports are oversubscribed, so the scoreboard lets any frame of
+       the traffic before the reset be lost, and the counts decide.
+     - TR-4, TR-5
+   * - ``tb_top_jumbo``
+     - 9,000-byte frames into a GMII port (limit 1,522) and an XGMII port
+       (limit written as 9,600, which must read back as 2,048), between
+       normal frames, beside frames one byte past each limit and, on the
+       GMII port, at it, with traffic on every other port. A 2,048-byte
+       frame is not forwarded, because the capture decoder takes frames of
+       up to 1,522 bytes. ``RX_OVERSIZE`` counts exactly the
+       frames past the limit, none of them leaves the switch, and every
+       frame around them is delivered and counted.
+     -
    * - ``tb_top_frer``
      - Two of eight streams generated and split onto two ports, recovered by
        a listener model and by the switch itself from looped-back copies,
@@ -226,15 +259,32 @@ Tests
    * - ``tb_bridge_ring``
      - Three drive bridges on a ring with their end stations. Motion streams
        from each talker to a listener two hops away, the ring broken and
-       restored. Every number is delivered once, returning copies are
-       dropped and counted, no latent error while the ring is whole and one
-       with a path down, and no talker's FDB entry moves.
+       restored between frames. Every number is delivered once, returning
+       copies are dropped and counted, no latent error while the ring is
+       whole and one with a path down, and no talker's FDB entry moves.
+       Monitors at every ring port count the copies that arrive, and from
+       them a model of the ring gives each talker's and listener's stream
+       record. Received, forwarded, transmitted and every drop reason must
+       equal it exactly, once with the ring whole and once after the
+       breaks, and so must the per-stream invariant with copy count 2 for
+       a station frame at its talker and any copy at its listener and 1
+       for a returning copy.
      - DR-1, SR-4
+   * - ``tb_top_regs``, ``tb_bridge_regs``
+     - The register map of each variant at its AXI4-Lite port: reset values,
+       read and write, unmapped offsets, tables, interrupts and the channel
+       rules. A read or a write presented in the cycle in which a core reset
+       ends, and in the cycle in which an rx or a tx reset of a GMII port
+       (and of an XGMII port on the cell switch) ends, is answered at once
+       with the right value, and the port's ``STATUS`` shows the side out
+       of service while it is in reset.
+     -
    * - ``tb_perf_linerate_64``, ``tb_perf_linerate_1518``,
        ``tb_perf_linerate_mixed``
      - Zero loss with all ports at line rate and no egress oversubscribed
        (port p sends to port p xor 1), over 2,000 frames per 1G port and
-       20,000 per 10G port. ``+divide=N`` shortens a run for debugging only.
+       20,000 per 10G port. ``+divide=N`` divides the frame counts, which
+       ``make perf-short`` uses in CI.
      -
    * - ``tb_perf_tsn_64``, ``tb_perf_tsn_1518``, ``tb_perf_tsn_mixed``
      - The same sizes and frame counts with every feature on: a two-entry
@@ -243,7 +293,7 @@ Tests
        active on every port with classes 0 to 6 preemptable, and 24 of 96
        streams replicated (8 split by the switch onto a second port, 16
        arriving on two ports and recovered to one copy). The load table in
-       ``dv/top/tb_perf_tsn.svh`` keeps every egress within what its gates
+       ``dv/top/tests/tb_perf_tsn.svh`` keeps every egress within what its gates
        leave (87% at 1G, 90.5% at 10G). Zero loss, every copy's R-tag and
        sequence number, the recovery counters, the statistics and the
        invariant are checked, and each express frame's latency against the
@@ -254,7 +304,8 @@ Tests
        frames of every size on the same ports, the MAC merge active.
      - DR-9
 
-The ``tb_perf_*`` runs are long and have their own make target.
+The full-size ``tb_perf_*`` runs are long and have their own make target,
+``make perf``.
 
 Testbenches of their own
 ========================
@@ -277,6 +328,16 @@ own, each with a model written from the standard and the specification.
    * - ``tb_mm_rx``
      - Reassembly and every fragment error on both widths, from a byte-level
        mPacket generator, and the port looped on itself.
+   * - ``tb_mac_merge_reset_gmii``, ``tb_mac_merge_reset_xgmii``
+     - An underrun in the first fragment of a preemptable frame, and a core
+       reset while a held frame waits between fragments with a register
+       read in the first cycle after it. Nothing of the frame given up
+       leaves or returns a record, and the next SMD-S takes the next frame
+       number.
+   * - ``tb_mac_xoff_preempt_gmii``, ``tb_mac_xoff_preempt_xgmii``
+     - XOFF refresh while preemptable frames are cut by express frames at
+       random times: content, refresh interval against half of
+       ``PAUSE_QUANTA``, and every frame and counter.
    * - ``tb_sched``, ``tb_sched_dr3``, ``tb_sched_dr4``, ``tb_sched_dr10``,
        ``tb_sched_sr1``, ``tb_sched_run``
      - The egress side with its gate engines against a model of the gate
@@ -284,8 +345,30 @@ own, each with a model written from the standard and the specification.
        microseconds to a second, changes with base times in the past and
        future, steps forward and back, hold, and frames offered near every
        close. Every gate change against the model to one core cycle, and no
-       closed class starts a frame. ``tb_sched_run`` runs 1,000 gate cycles
-       with a change halfway.
+       closed class starts a frame. ``remain`` is compared with the model's
+       next close and must be exact outside the cycles that the gates
+       specification exempts. Every copy dropped as too long must fit no
+       usable window of the running or valid pending list, every head copy
+       that fits none must be dropped within 400 cycles, and no copy may be
+       left at the end. The run figures (``window``, ``free_window``,
+       ``windows_known``, ``hold_remain``) are compared with the model every
+       64 cycles outside the exempt cycles.
+       ``tb_sched_run`` runs 1,000 gate cycles with a change halfway.
+   * - ``tb_sched_windows``
+     - Class windows that span 9 to 248 entries, classes that are always
+       and never open, one-entry lists, interval sums shorter and longer
+       than the cycle, windows of every class 1 ns and 40 ns above and below
+       the too-long bound and exactly at it, on both lanes with and without
+       preemption, and preemptable classes between holds with every
+       addFragSize, open only under hold, or 1 ns short of their bound.
+       Where one class per lane is loaded, a head copy that fits must leave
+       within two gate cycles, and no copy may come back late more than
+       three times. Review findings CR-3, TR-2 and TR-3.
+   * - ``tb_sched_change``
+     - Changes requested with Tc just past the setup margin, or with a base
+       time in the past, while long frames of the classes open in the old
+       list's last entry are queued. Half keep a class open across Tc and
+       half close it, between steps forward and back. Review finding CR-4.
    * - ``tb_frer``, ``tb_frer_bridge``, ``tb_frer_full``
      - The replication unit against a model of 802.1CB recovery: random
        loss, duplication and reordering within and beyond the history, rogue
@@ -308,9 +391,11 @@ Corner cases of the requirements
      - ``tb_mac_merge_gmii`` and ``tb_mac_merge_xgmii`` (frames of 119 to
        124 octets ahead of an express copy), ``tb_sched_dr3``
    * - A gate-list change lands mid-frame
-     - ``tb_sched_dr4`` (long frames just before a change that closes their
-       class). In ``tb_top_gates`` the cover point of a frame on the wire at
-       the change is not reached (see the known issues).
+     - ``tb_top_gate_midframe`` (a frame on the wire at Tc of a class open
+       on both sides), ``tb_sched_dr4`` and ``tb_sched_change`` (long frames
+       just before a change that closes their class or keeps it open). In
+       ``tb_top_gates`` the cover point of a frame on the wire at the change
+       is not reached (see the known issues).
    * - A sequence number wraps while one path is down
      - ``tb_frer`` (path down across the wrap), ``tb_top_frer_wrap``
        (vector and match recovery, one path cut across the wrap)
@@ -409,9 +494,9 @@ timestamp errors.
 
 The required points are listed in ``dv/coverage/cover_points.tsv``, one a
 line, as the test expected to reach the point, the point, and for a known
-miss its reason, separated by tabs. ``make coverage`` runs the tests named
-there and reads their logs in ``$(BUILD)/test``. In ``make ci`` these are the
-runs of ``make test`` itself, not a second set.
+miss its reason, separated by tabs. ``make coverage`` reads them in the logs
+of its own runs of those tests under Verilator (``$(BUILD)/coverage/run``),
+so the points and the code coverage come from the same runs.
 
 * A point given by name passes when any of those logs counts it above 0. It
   fails when it is missing from every log or counted 0 in all of them. A
@@ -423,21 +508,40 @@ runs of ``make test`` itself, not a second set.
 * A point with a reason is a known miss. It is printed with its reason and
   does not fail the check, and it stands in the known issues.
 
-Every seed counts, also a run listed as a known failure. Two points are known
-misses today: the link-local trap to the host, which no test enables, and a
-latency sample next to a step, which the model does not count.
+Every run counts, also one listed as a known failure. ``tb_top_trap`` sends
+its link-local frames a second time with the trap set for
+01-80-C2-00-00-03, so that one address goes to the host and the other is
+still filtered. The model counts a latency sample as next to a step when its
+ingress stamp is within 2 us of master time after a step, or its egress
+stamp within 2 us before one (``tb_top_ptp_step``). One point remains a
+known miss, a tx record lost in a tx reset, for the reason given in the
+known issues.
 
 Code coverage
 =============
 
-``make coverage`` builds every test except the top-level ones under
-Verilator with line coverage and the RTL's own cover points, runs it on its
-seeds from a random initial state, merges the counts and reports those of
-``rtl/`` by unit directory. The register header, register and ring tests
-build a whole variant, so every module of both variants is counted. The
-top-level tests (``tb_top_*``, ``tb_perf_*``) are not built, because each one
-is a whole-switch build of several CPU-minutes, so logic that only they reach
-counts as missed.
+``make coverage`` measures line and branch coverage of the RTL under
+Verilator over the top-level tests. Each harness is built once with line
+coverage and the RTL's own cover points, and each of its tests runs on the
+first of its seeds, picked at run time with ``+TEST=<name>``. The counts of
+each variant are merged over the files of its file list and reported by unit
+directory:
+
+* The cell switch (``rtl/cell_switch.f``) is measured over the tests of the
+  ``tb_top`` harness, all ``tb_top_*`` tests but ``tb_top_bfm``, which has no
+  switch. The line-rate and latency runs (``tb_perf_*``) are left out.
+* The drive bridge (``rtl/drive_bridge.f``) is measured over
+  ``tb_bridge_ring``, ``tb_bridge_smoke`` and ``tb_bridge_regs``, each a
+  build of its own.
+
+The unit benches, ``tb_top_regs`` and ``tb_regs_header`` are not built for
+coverage, because each build costs several CPU-minutes of C++ compile. They
+still run in ``make test``.
+
+Every variable starts at zero in these runs. Verilator's random start also
+reaches the testbench's own variables, where the simulator's reaches the
+switch core alone, and ``tb_bridge_ring`` fails under it. The random start of
+the core is checked by ``make test``.
 
 We count two figures:
 
@@ -450,29 +554,56 @@ We count two figures:
 
 The target fails unless all of these hold:
 
-* Lines and branches of ``rtl/`` each reach 90% in total.
-* Every entry of ``dv/coverage/exclusions`` has the form
-  ``rtl/FILE:FIRST[-LAST] reason`` and names lines that exist. An excluded
-  line leaves both figures, with every branch that starts on it.
-* Every module under ``rtl/`` is compiled by at least one build.
-* Every run passes, with a run listed in ``dv/known_failures.txt`` treated as
-  in ``make test``.
-* Every cover point of the list is reached or is a known miss.
+* Lines and branches of each variant each reach 90%.
+* Every build compiles, and every run passes within 30 minutes, with a run
+  listed in ``dv/known_failures.txt`` treated as in ``make test``.
+* Every run leaves its count file, and every line of it parses.
+* Every module with procedural code is counted by the runs of at least one
+  variant. A module that a variant does not elaborate (the XGMII MAC in the
+  drive bridge) is left out of that variant's figures and named in the
+  report.
+* Every exclusion is well formed and matches counted code.
+* Every cover point of the test plan is reached or is a known miss.
 
-Each missed line and branch is written to ``$(BUILD)/coverage/missed.txt``.
-The C++ of each build is compiled without optimization, which compiles about
-five times faster and runs the tests more slowly. ``COVERAGE_JOBS`` (3 by
-default) bounds the builds and runs, so that in ``make ci`` the target runs
-beside the line-rate runs of ``make perf``.
+Each missed line and branch is written to
+``$(BUILD)/coverage/missed.<variant>.txt``, and the merged counts to
+``merged.<variant>.dat`` for ``verilator_coverage --annotate``.
 
-The only run so far was stopped after 31 of the 67 tests, so the figures
-below are partial and the target has not passed on this tree. They count the
-unit tests of ``common``, ``time``, ``fwd``, ``regs`` and ``stats``, three of
-the eleven store tests, ``tb_frer``, ``tb_psfp``, ``tb_gate_engine``,
-``tb_mac_gmii``, ``tb_mac_xgmii``, ``tb_mm_rx``, ``tb_ts_fifo``,
-``tb_mac_merge_gmii``, ``tb_egress_random`` and ``tb_top_regs``. The other
-store, egress, scheduler, formal harness, replication, register header,
-bridge and ring tests were not run, which is why ``egr`` is low.
+Exclusions
+----------
+
+Code is excluded in one of two ways, each with its reason:
+
+* In the RTL, between ``// verilator coverage_off`` and
+  ``// verilator coverage_on``, with the reason in a comment on the line
+  above. The report fails on a pragma without a reason or one left open at
+  the end of its file.
+* By name in ``dv/coverage/exclusions``, as ``rtl/FILE function|task NAME``
+  followed by the reason. The report finds the body by its name, so the
+  entry follows the code when lines move. An entry whose function is gone or
+  whose lines hold no counted point fails.
+
+No code is excluded today, so ``dv/coverage/exclusions`` is absent. The
+RAM wrappers' macro selection (``pick_kind``, ``macro_tile_cost``) runs only
+at elaboration, but it is compiled only with ``MTN_ASAP7_MACROS``, which no
+simulation build defines, so it has no points to exclude.
+
+Build and run time
+------------------
+
+The generated C++ is split into eight files so that the jobs compile one
+model side by side. It is compiled at ``-O0`` and the Verilator runtime at
+``-O1``. A compiler cache, where installed, compiles the runtime once for
+all builds.
+
+Results
+-------
+
+No complete run of ``make coverage`` has finished yet, so the target has
+not passed. The cell switch harness builds, but every test in it stops at
+time zero under Verilator (see the known issues), so there are no cell
+switch counts. The drive bridge's counts from ``tb_bridge_ring`` alone are
+below, as ``dv/coverage/report`` printed them.
 
 .. list-table::
    :header-rows: 1
@@ -481,40 +612,42 @@ bridge and ring tests were not run, which is why ``egr`` is low.
      - Lines
      - Branches
    * - ``buf``
-     - 929 of 959 (96.9%)
-     - 664 of 701 (94.7%)
+     - 791 of 917 (86.3%)
+     - 514 of 663 (77.5%)
    * - ``common``
-     - 105 of 108 (97.2%)
-     - 111 of 112 (99.1%)
+     - 92 of 100 (92.0%)
+     - 87 of 90 (96.7%)
    * - ``egr``
-     - 1,266 of 1,418 (89.3%)
-     - 829 of 1,024 (81.0%)
+     - 811 of 1,240 (65.4%)
+     - 484 of 898 (53.9%)
    * - ``fwd``
-     - 520 of 520 (100%)
-     - 310 of 310 (100%)
+     - 408 of 520 (78.5%)
+     - 228 of 310 (73.5%)
    * - ``mac``
-     - 906 of 917 (98.8%)
-     - 637 of 653 (97.5%)
+     - 509 of 739 (68.9%)
+     - 307 of 513 (59.8%)
    * - ``regs``
-     - 97 of 97 (100%)
-     - 86 of 86 (100%)
+     - 91 of 97 (93.8%)
+     - 66 of 86 (76.7%)
    * - ``stats``
-     - 173 of 175 (98.9%)
-     - 143 of 148 (96.6%)
+     - 144 of 165 (87.3%)
+     - 104 of 138 (75.4%)
    * - ``time``
-     - 196 of 200 (98.0%)
-     - 132 of 135 (97.8%)
+     - 116 of 200 (58.0%)
+     - 64 of 135 (47.4%)
    * - ``top``
      - 16 of 16 (100%)
      - 2 of 2 (100%)
    * - Total
-     - 4,208 of 4,410 (95.4%)
-     - 2,914 of 3,171 (91.9%)
+     - 2,978 of 3,994 (74.6%)
+     - 1,856 of 2,835 (65.5%)
 
-These 31 tests took about 164 CPU-minutes with three jobs, on a machine
-shared with other work (about 100 minutes of wall time at a load of 40 to
-70). The C++ compile took most of the builds, and at this optimization the
-runs of the store, policing, gate and MAC merge tests took 2 to 8
-CPU-minutes per seed. From the size of the remaining tests we expect the
-whole target to take about 9 CPU-hours, or about three hours of three jobs
-on an idle machine, so it does not fit the CI's budget of about 70 minutes.
+That run took 188 CPU-seconds, with its model compiled at ``-O1``. The cell
+switch harness took about 10 CPU-minutes in Verilator and about 20 more to
+compile at ``-O0``, estimated from the part of the compile that was timed.
+Before the harness, ``tb_top_trap`` in a model of its own at ``-O0`` ran for
+3.4 CPU-minutes until it stopped on a failed check, with every variable
+started random. The test plan's cover points of ``tb_top_trap`` and
+``tb_top_ptp_step`` were checked in the simulator's runs of seed 1, where the
+link-local trap was counted 10 times and a latency sample next to a step 19
+times.

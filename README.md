@@ -29,7 +29,8 @@ level interrupt.
 - Port MACs for GMII (8 bits, 125 MHz) and 64-bit XGMII (156.25 MHz, start on
   lane 0 or 4): FCS check and generation, padding, 802.3x pause in both
   directions, per-port error and traffic counters, SFD timestamps in both
-  directions.
+  directions, frames past the maximum length (at most 2,048 bytes) cut and
+  counted.
 - PTP time unit: seconds, nanoseconds and fraction, rate adjustment, offset
   steps applied by every replica at the same master time with a 16-bit step
   epoch, PPS output and two capture inputs.
@@ -45,15 +46,17 @@ level interrupt.
   lanes committed first.
 - Egress queues of eight classes per port, strict priority and a credit-based
   shaper per class, a read-slot arbiter that serves lanes with a frame on the
-  wire first, tx records, and a count of records written per lane so that
-  copies sent before a tx reset count as transmitted.
+  wire first, tx records, and a count of records written per lane, with the
+  outcome of the last eight, so that copies sent before a tx reset count as
+  transmitted and late ones as dropped.
 - Host port with metadata headers both ways, port-mask injection and
   timestamp requests, R-tag strip and insert on copies to the host, and a
   host timestamp FIFO for gPTP event times.
 - Per-stream statistics with latency minimum, maximum, count and 56-bit sum,
   drops counted per copy so that frames times copies equal copies sent plus
-  copies dropped, snapshots with clear-on-read and an iterative divider for
-  the average.
+  copies dropped, backpressure on the egress event input so that no event is
+  lost when several ports reset together, snapshots with clear-on-read and an
+  iterative divider for the average.
 - Register block with an indirect table interface and a C register header
   (`sw/include/mtn_regs.h`).
 
@@ -63,9 +66,12 @@ level interrupt.
   checks and the 802.3br counters.
 - Scheduled gates (IEEE 802.1Qbv) on every port: admin and oper lists of 256
   entries, configuration change at a PTP time, offset steps placed exactly,
-  Set-And-Hold-MAC and Set-And-Release-MAC. Length-aware admission with the
-  path bound of each lane, latest start checked by MAC tx with late copies
-  returned in order, and too-long drops.
+  Set-And-Hold-MAC and Set-And-Release-MAC. Run tables built with each list
+  give the time to every class's next close and to the next hold for any
+  list. Length-aware admission with the path bound of each lane, preemptable
+  copies admitted against the next hold, latest start checked by MAC tx with
+  late copies returned in order, and too-long drops against each class's
+  longest usable window.
 - Per-stream filtering and policing (IEEE 802.1Qci): maximum SDU filters with
   blocking, stream gates with their own lists and internal priority, and
   color-aware two-rate three-color meters. Yellow frames carry DEI and use no
@@ -73,7 +79,8 @@ level interrupt.
 - Frame replication and elimination (IEEE 802.1CB): sequence generation on
   talker ports, splitting, R-tag insertion and removal, individual and
   sequence recovery with the vector and match algorithms, latent error
-  detection and the recovery counters. The drive bridge takes the talker and
+  detection with test and reset periods per function, and the recovery
+  counters. The drive bridge takes the talker and
   listener roles for its end station on a ring.
 
 Where each of these departs from its standard or is not yet exact is listed
@@ -92,29 +99,57 @@ in `doc/known_issues.rst`.
 
 ## Build and test
 
-The test command is `make ci`, which runs `lint`, `test`, `elab`, `perf`,
-`formal` and `mutants`. `.ci/run` installs what these need and calls it
-with one job per core. On 8 cores, with a synthesis running beside it, it
-took 99 minutes, most of it the two 1,518-byte line-rate runs of `perf`.
-`coverage` is not in it yet, because a full run needs about 9 CPU-hours (see
-`doc/known_issues.rst`).
+The test command is `make ci`. It runs `lint`, `test`, `test-points` (the
+test plan's cover points in the logs of `test`), `elab`, `formal`, `mutants`
+and `perf-short`, and `.ci/run` installs what these need and calls it with one
+job per core. `.ci/run` ends with a line `N passed, N failed` that counts
+every test run of `test` and `perf-short`. A run listed in
+`dv/known_failures.txt` counts as failed there but does not fail CI, and any
+other failure does. `coverage` is not in `make ci` yet, because its top-level
+runs stop at their start under Verilator and its whole run needs about two
+CPU-hours. `make ci` misses the half hour it aims at on 8 cores, and
+`doc/known_issues.rst` gives the time of its parts.
+
+The top-level tests of the cell switch share one testbench top,
+`dv/top/tb_top.sv`, which runs the test named by `+TEST=<name>`. Each test is
+a named block of its own in `dv/top/tests/`, and the head of `tb_top.sv` says
+how a test is added. `make test-<name>` and `make build-<name>` work for every
+test, in a shared top or not. The simulator compiles the design again in
+every run, which takes about 3 s for the whole switch against minutes of
+simulation. Under Verilator a shared top is built once for all its tests.
+`make vtest-<name>` builds and runs one test there, and the Makefile's
+`verilator_build` and `verilator_run` give the commands for any test.
+
+`make perf` runs the full-size line-rate and latency runs, whose figures are
+the measured results below. They take hours, so they stay outside CI and are
+rerun whenever the datapath changes. `make perf-short` runs the same tests
+with the frame counts divided by `PERF_SHORT_DIVIDE` (`+divide=N`, 20 by
+default), and `tb_perf_latency`, which has no such count, at full size. These
+runs check zero loss and every assertion, but their figures are not results.
 
 | Target | What it runs |
 |---|---|
+| `make ci` | `lint`, `test`, `test-points`, `elab`, `formal`, `mutants` and `perf-short` |
 | `make lint` | Verilator `-Wall` and slang on both variants, and the register header check |
 | `make test` | every unit and top-level test on its fixed seeds, from a random register state |
-| `make perf` | the full-size line-rate and express-latency runs (`tb_perf_*`) |
+| `make test-<name>`, `make build-<name>` | one test on its seeds, or its compile alone |
+| `make perf` | the full-size line-rate and express-latency runs (`tb_perf_*`, not in CI) |
+| `make perf-short` | the same runs with fewer frames |
+| `make vtest-<name>` | one test on its seeds under Verilator |
 | `make elab` | synthesis elaboration of both variants with no latch, loop, undriven or multiply driven net |
-| `make formal` | SymbiYosys proofs of the FIFOs and the buffer manager at small sizes (`doc/formal.rst`) |
+| `make formal` | SymbiYosys proofs of the FIFOs, the buffer manager, the egress queue manager and sequence recovery at small sizes, and the equivalence proofs of the mutants (`doc/formal.rst`) |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy |
-| `make coverage` | line and branch coverage of the RTL under Verilator, each to reach 90%, and the test plan's cover points in the top-level logs (not in CI) |
+| `make coverage` | line and branch coverage of the RTL under Verilator over the top-level tests of each variant, each to reach 90%, and the test plan's cover points in the same runs (not in CI) |
 | `make model` | the Murphi models (not in CI) |
 | `make synth` | synthesis and timing of both variants at 360 MHz (not in CI) |
 
 ## Measured results
 
-The figures below were measured on this tree by the make target named in
-each row. The targets are those of the requirements.
+The figures below were measured by the make target named in each row. The
+targets are those of the requirements. The `perf` and `synth` rows were
+measured before the last changes to the gate engines, the scheduler, the
+statistics input and the MAC, and have not been rerun since. The other rows
+come from `make test` runs of this tree.
 
 | Result | Measured | Target | Make target (test) |
 |---|---|---|---|
@@ -125,8 +160,8 @@ each row. The targets are those of the requirements.
 | Express latency with every feature on, last ingress byte to egress SFD | 1G: 1,024 ns, 960 ns, 944 ns; 10G: 346 ns, 552 ns, 331 ns (64-byte, 1,518-byte, mixed runs) | 2 us, 500 ns | `perf` (`tb_perf_tsn_*`), missed at 10G in the 1,518-byte run |
 | Express latency, last ingress byte to egress SFD, preemptable load on the same port | 285 ns at 10G, 823 ns at 1G | 500 ns, 2 us | `perf` (`tb_perf_latency`) |
 | Express latency, flood bursts ahead | 277 ns at 10G, 913 ns at 1G | 500 ns, 2 us | `test` (`tb_top_express`) |
-| Gate changes against the model of the gate timeline | 0 core cycles of error | one core cycle | `test` (`tb_sched_run`, `tb_sched`) |
-| Closed class starting a frame, over 1,000 gate cycles with a mid-run change | none | none | `test` (`tb_top_gates`, `tb_sched_run`) |
+| Gate changes against the model of the gate timeline | 0 core cycles of error | one core cycle | `test` (`tb_sched_run`, `tb_gate_engine`) |
+| Closed class starting a frame, over 1,000 gate cycles with a mid-run change | none in these runs; `tb_sched` seeds 1 and 4 start a copy after its close that an offset step brought near (known issue) | none | `test` (`tb_top_gates`, `tb_sched_run`, `tb_sched`), missed after steps |
 | Worst timestamp error against the model's wire time | 4.8 ns on GMII, 5.2 ns on XGMII (ingress), 5.1 ns on both (egress) | one line period (8 ns, 6.4 ns) | `test` (`tb_top_trap`, `tb_top_tsfifo`) |
 | Latency statistics against the model | exact, also across offset steps | exact | `test` (`tb_top_ptp_step`, every top-level test) |
 | Per-stream invariant, frames times copies against copies sent plus drops | exact in every top-level test, buffer exhaustion with replicated copies included | exact | `test` (`tb_top_exhaust`, `tb_top_exhaust_frer`, every top-level test) |
@@ -134,13 +169,16 @@ each row. The targets are those of the requirements.
 | Core clock, worst setup slack at the slow corner | +13 ps cell switch (before the last meter change, `doc/timing.rst`); -220 ps drive bridge (56 endpoints, in the flow meter and the gate timelines) | no negative slack | `synth`, met for the cell switch, missed for the drive bridge |
 | Line clocks, worst setup slack | +849 ps or more | no negative slack | `synth` |
 | Size of the cell switch, drive bridge | 3,714,331 cells and 719 RAM macros, 970,563 cells and 153 RAM macros | | `synth` |
-| Line and branch coverage of the RTL (unit, register and ring tests; each arm of if, case and ?: is a branch) | 95.4% and 91.9% from 31 of the 67 tests, a run stopped before the end (`doc/test_plan.rst`) | 90% each | `coverage` |
+| Line and branch coverage of the RTL over the top-level tests of each variant (each arm of if, case and ?: is a branch) | not measured for the cell switch, whose runs stop at their start under Verilator; drive bridge 74.6% and 65.5% from `tb_bridge_ring` alone | 90% each | `coverage`, missed |
 
 The `tb_perf_linerate_*` runs have gates, preemption and replication off,
-and the `tb_perf_tsn_*` runs have them on. Of the 39 mutants of
-`dv/mutants/mutants.tsv` (`make mutants`), 35 are killed by their tests, two
-are proved equivalent with eqy (`dv/mutants/equivalent/`, proofs run by hand,
-not in CI), and two are waived with their reasons in `dv/mutants/waivers.tsv`.
+and the `tb_perf_tsn_*` runs have them on. Of the 77 mutants of
+`dv/mutants/mutants.tsv` (`make mutants`), 69 are killed by their tests,
+four are proved equivalent with eqy (`dv/mutants/equivalent/`, run in
+`make formal`), two are waived with their reasons in
+`dv/mutants/waivers.tsv`, and two (M50 and M61) survive with neither a test
+nor a finished proof. They are listed as known issues, so the mutant
+requirement is not met for them.
 
 ## Known issues
 
