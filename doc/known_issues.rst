@@ -425,7 +425,7 @@ Formal proofs
 Mutants
 -------
 
-The table holds 77 rows. M47 to M84 come from a second draw over every RTL
+The table holds 75 rows. M47 to M84 come from a second draw over every RTL
 file that had no row, about one row per 300 lines of logic, with the small
 files of a unit drawn as one group (``dv/mutants/draw --seed second-draw
 --plan dv/mutants/draw_groups.txt``). The gate engine and scheduler files
@@ -434,11 +434,10 @@ the models of the PDK's RAM macros (``rtl/common/asap7/``), which are not
 taped out. From this draw on, a line is drawn only if its text is unique in
 its file, so that the runner can still find it after edits above it.
 
-* M50 and M61 survive with no test, proof or waiver. Both waivers are
-  taken, so they are listed by id in ``dv/known_failures.txt``, and
-  ``make mutants`` reports them as surviving known issues instead of failing.
-  The requirement that every survivor be killed or proved is not met for
-  these two.
+* M61 survives with no test, proof or waiver. Both waivers are taken, so it
+  is listed by id in ``dv/known_failures.txt``, and ``make mutants`` reports
+  it as a surviving known issue instead of failing. The requirement that
+  every survivor be killed or proved is not met for it.
 * M61 keeps a stale lost-record count when a tx reset of
   a port comes after a walk that ended with records left over. A count is
   left over only when a tx reset finds more lost records on a lane than
@@ -464,7 +463,7 @@ its file, so that the runner can still find it after edits above it.
   ABC, after 9 minutes of conversion, was at cycle 7 when we stopped it. No
   run found a failure. The miter stays in ``dv/mutants/equivalent/`` but
   is not listed in ``dv/mutants/equivalent.tsv``, so ``make formal`` does not
-  run it, until it is made smaller or given more time.
+  run it, and M50 takes the waiver that M35 left (below).
 * M62 adds a loop pass that writes past the end of ``lane_projection_q``,
   which changes nothing. eqy proves it at one line port in about 90 s once
   every matched net is grouped into one partition. With a partition for
@@ -475,20 +474,22 @@ its file, so that the runner can still find it after edits above it.
   starts the mutated side from any state.
 * M84 is proved equivalent at one port of each kind with the bridge's table
   sizes, not at the size of the cell switch.
-* M35 is waived: its eqy proof was made on the gate engine before the timing
-  change and the rerun did not finish. The equivalence proofs of
-  ``dv/mutants/equivalent.tsv`` run in ``make formal``.
+* M35 and M45 left the table. The gate engine split moved M35's line into
+  another file, and the per-function latent periods left M45's text in two
+  places in its file. M35 had been waived, so its waiver went to M50. The
+  equivalence proofs of ``dv/mutants/equivalent.tsv`` run in ``make
+  formal``.
 * M53 and M83 needed new checks. ``tb_store_pool`` sends one frame longer
   than an 8-cell pool and checks that the pool holds exactly 8 cells, and
   ``tb_top_regs`` and ``tb_bridge_regs`` check that AXI4-Stream ``tready``
   stays low during a core reset.
-* Seven rows left the mutant table because rewrites removed their lines or
-  left their text in several places (M08, M13, M14, M18, M36, M37, M38). M37
+* Nine rows have left the mutant table because rewrites removed their lines
+  or left their text in several places (M08, M13, M14, M18, M35, M36, M37,
+  M38, M45). M37
   had survived and was not proved equivalent before its line went.
-* The whole table has been run with two jobs only, on a machine shared with
-  other simulations (load near 80 on 8 cores), in 962 s. Its rows took
-  1,787 s together, the longest 162 s (M84), so four jobs should take about 8
-  minutes against the 12 aimed at, but no run with four jobs has been made.
+* Inside ``make ci`` on 8 cores the mutants run with two jobs beside the
+  other targets. The whole table of 77 rows, M35 and M45 included, took
+  427 s there.
 
 Physical design
 ---------------

@@ -172,13 +172,13 @@ come from `make test` runs of this tree.
 | Line and branch coverage of the RTL over the top-level tests of each variant (each arm of if, case and ?: is a branch) | not measured for the cell switch, whose runs stop at their start under Verilator; drive bridge 74.6% and 65.5% from `tb_bridge_ring` alone | 90% each | `coverage`, missed |
 
 The `tb_perf_linerate_*` runs have gates, preemption and replication off,
-and the `tb_perf_tsn_*` runs have them on. Of the 77 mutants of
-`dv/mutants/mutants.tsv` (`make mutants`), 69 are killed by their tests,
+and the `tb_perf_tsn_*` runs have them on. Of the 75 mutants of
+`dv/mutants/mutants.tsv` (`make mutants`), 68 are killed by their tests,
 four are proved equivalent with eqy (`dv/mutants/equivalent/`, run in
 `make formal`), two are waived with their reasons in
-`dv/mutants/waivers.tsv`, and two (M50 and M61) survive with neither a test
-nor a finished proof. They are listed as known issues, so the mutant
-requirement is not met for them.
+`dv/mutants/waivers.tsv`, and one (M61) survives with neither a test nor a
+proof. It is listed as a known issue, so the mutant requirement is not met
+for it.
 
 ## Known issues
 
