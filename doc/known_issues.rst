@@ -32,21 +32,16 @@ Features not built
 * Under Verilator's random start, which also reaches the testbench's own
   variables, ``tb_bridge_ring`` fails (a frame that is no motion copy reaches
   node 0), so the coverage runs start every variable at zero.
-* ``make ci`` has not been timed whole since the full-size line-rate runs
-  left it for ``make perf`` and CI took their short form
-  (``make perf-short``, a twentieth of the frames), and by its parts it does
-  not yet fit the half hour on 8 cores. It took 99 minutes before, most of it
-  the two 1,518-byte runs, which simulate 24.6 ms each (about two CPU-hours
-  each at the rate of their short form). The parts measured since, in CPU
-  time on a machine shared with other work, are ``lint`` 136 s, ``elab`` 7 s,
-  six of the seven runs of ``perf-short`` 2,094 s together (124 s to 523 s
-  each, ``tb_perf_latency`` not timed), and top-level tests from 67 s
-  (``tb_top_trap``) to 625 s (``tb_top_gates``) a seed. An earlier
-  ``make test`` logged 178 runs in 94 CPU-minutes before it was stopped.
-  From these we expect about 210 CPU-minutes for ``test``, 40 for
-  ``perf-short``, 30 to 40 for ``mutants`` and 15 for ``formal``, ``lint``
-  and ``elab``, about 300 in all, or at least 38 minutes of 8 cores before
-  the two CPU-hours of ``coverage`` estimated above.
+* ``make ci`` misses the half hour on 8 cores. ``.ci/run`` took 2,226 s (37
+  minutes) on 8 cores in a clean clone, in a run whose first 9 minutes
+  shared the machine with an earlier run that was being stopped. Its longest
+  parts are the whole-switch tests, 67 s (``tb_top_trap``) to 625 s
+  (``tb_top_gates``) of CPU a seed, the six short line-rate runs (124 s to
+  523 s each), the mutants (416 s with two jobs) and the equivalence proof
+  of M44 (about 9 minutes). The whole is about 300 CPU-minutes, so a machine
+  of 2 cores would need about two and a half hours, past the 120 minutes a
+  CI run is given. The full-size line-rate runs left CI for ``make perf``,
+  whose two 1,518-byte runs take about two CPU-hours each.
 * Express latency at 10 Gb/s with every feature on and every port at line
   rate misses the 0.5 us target (see ``tb_perf_tsn_1518`` below). The
   specification's bound for an express lane with every lane loaded is 790

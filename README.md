@@ -104,11 +104,11 @@ test plan's cover points in the logs of `test`), `elab`, `formal`, `mutants`
 and `perf-short`, and `.ci/run` installs what these need and calls it with one
 job per core. `.ci/run` ends with a line `N passed, N failed` that counts
 every test run of `test` and `perf-short`. A run listed in
-`dv/known_failures.txt` counts as failed there but does not fail CI, and any
-other failure does. `coverage` is not in `make ci` yet, because its top-level
+`dv/known_failures.txt` fails without failing CI, so it is reported on a line
+of its own and not counted as failed. Any other failure fails CI. `coverage` is not in `make ci` yet, because its top-level
 runs stop at their start under Verilator and its whole run needs about two
-CPU-hours. `make ci` misses the half hour it aims at on 8 cores, and
-`doc/known_issues.rst` gives the time of its parts.
+CPU-hours. `.ci/run` took 37 minutes on 8 cores, against the half hour
+aimed at (`doc/known_issues.rst`).
 
 The top-level tests of the cell switch share one testbench top,
 `dv/top/tb_top.sv`, which runs the test named by `+TEST=<name>`. Each test is
