@@ -6,7 +6,7 @@ VARIANTS := cell_switch drive_bridge
 
 include tools/tools.mk
 
-.PHONY: all ci lint test test-points perf perf-short elab formal mutants model synth clean
+.PHONY: all ci lint test test-points regress perf perf-short elab formal mutants model synth clean
 all: lint test elab
 
 # The CI entry point, with one make job a core. The jobs that fan out on
@@ -56,6 +56,17 @@ PERF_RUNS := $(call runs_of,$(PERF_NAMES))
 
 test: $(TEST_RUNS)
 	@dv/scripts/summarize_tests $(BUILD)/test $(TEST_RUNS)
+
+# REGRESSION
+# CI runs each test on the seeds of SEEDS_<test>. make regress runs what CI
+# leaves out for its time: the further seeds of REGRESS_SEEDS_<test>, the
+# full-size perf runs and the proofs of FORMAL_REGRESS_RUNS. A release passes
+# both make ci and make regress.
+regress_runs = $(foreach t,$(1),$(foreach s,$(REGRESS_SEEDS_$(t)),$(BUILD)/test/$(t).$(s).log))
+REGRESS_RUNS := $(call regress_runs,$(LONG_NAMES) $(filter-out $(LONG_NAMES),$(TEST_NAMES)))
+
+regress: $(REGRESS_RUNS) $(PERF_RUNS) formal-regress
+	@dv/scripts/summarize_tests $(BUILD)/regress $(REGRESS_RUNS) $(PERF_RUNS)
 
 # PERFORMANCE
 # perf runs the full-size line-rate and latency runs (tb_perf_*), whose

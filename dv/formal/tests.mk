@@ -48,3 +48,10 @@ SEEDS_tb_fv_buffer_mgr := 1 2 3
 SEEDS_tb_fv_async_fifo_cex := 1
 SEEDS_tb_fv_queue_mgr := 1 2 3
 SEEDS_tb_fv_frer_recovery := 1 2 3
+
+# Proofs too long for the CI budget run in make regress.
+FORMAL_REGRESS_RUNS :=
+
+.PHONY: formal-regress
+formal-regress: $(call formal_status,$(FORMAL_REGRESS_RUNS))
+	@echo "formal-regress: $(words $(FORMAL_REGRESS_RUNS)) runs passed"

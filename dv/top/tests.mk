@@ -27,23 +27,12 @@ LONG_TESTS := tb_perf_tsn_1518 tb_perf_linerate_1518 tb_perf_tsn_mixed tb_perf_l
   tb_top_exhaust tb_top_reset_port tb_top_reset_core tb_top_ptp_step tb_bridge_ring
 
 # SEEDS
-# The long runs take one seed, and the line-rate and latency runs (tb_perf_*)
-# take several minutes each.
-SEEDS_tb_top_bfm := 1
-SEEDS_tb_top_streams := 1
-SEEDS_tb_top_cell := 1
-SEEDS_tb_top_exhaust := 1
-SEEDS_tb_top_ptp_step := 1
-SEEDS_tb_top_egress_rate := 1
-$(foreach t,$(filter tb_perf_%,$(TOP_TESTS)),$(eval SEEDS_$(t) := 1))
-SEEDS_tb_top_psfp := 1 2
-SEEDS_tb_top_exhaust_frer := 1
-SEEDS_tb_bridge_ring := 1
+# A seed of the whole switch takes minutes of CPU, so CI runs every
+# top-level test on seed 1 alone. The tests that had a second seed keep it in
+# make regress (REGRESS_SEEDS_<test>).
+$(foreach t,$(TOP_TESTS) tb_bridge_ring,$(eval SEEDS_$(t) := 1))
+TOP_SECOND_SEED := tb_top_flood tb_top_frer tb_top_frer_wrap tb_top_express tb_top_host \
+  tb_top_learning tb_top_psfp tb_top_psfp_yellow tb_top_reset_core tb_top_reset_port tb_top_smoke \
+  tb_top_trap tb_top_tsfifo tb_top_unicast tb_top_vlan
+$(foreach t,$(TOP_SECOND_SEED),$(eval REGRESS_SEEDS_$(t) := 2))
 DUT_tb_bridge_ring := mtn_switch_core
-SEEDS_tb_top_gates := 1
-SEEDS_tb_top_frer := 1 2
-SEEDS_tb_top_merge_verify := 1
-SEEDS_tb_top_psfp_change := 1
-SEEDS_tb_top_gate_midframe := 1
-SEEDS_tb_top_reset_alltx := 1
-SEEDS_tb_top_jumbo := 1
