@@ -99,14 +99,15 @@ build-%: FORCE
 # coverage. $(call verilator_build,TEST,OBJ_DIR,OPTIONS) builds the harness
 # that holds TEST, and $(call verilator_run,TEST,OBJ_DIR,SEED) runs TEST on
 # SEED. A harness is built once for all its tests.
-# Every variable starts at zero, because Verilator's random start also reaches
-# the testbench's own variables and fails tb_bridge_ring.
+# VERILATOR_RAND_RESET picks the start value of every variable, design and
+# testbench alike: 0 for zero, 2 for random values drawn from the seed.
+VERILATOR_RAND_RESET ?= 0
 VERILATOR_SIM_OPTIONS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique
 verilator_build = $(VERILATOR) $(VERILATOR_SIM_OPTIONS) $(3) --top-module $(call top_of,$(1)) \
   -F $(call list_of,$(1)) --Mdir $(2)
 verilator_run = $(2)/V$(call top_of,$(1)) $(call args_of,$(1)) +verilator+seed+$(3) \
-  +verilator+rand+reset+0
+  +verilator+rand+reset+$(VERILATOR_RAND_RESET)
 
 # vtest-<name>: one test on its seeds under Verilator, in $(BUILD)/verilator
 VERILATOR_DIR := $(BUILD)/verilator
