@@ -11,71 +11,71 @@ module M61_lost
     parameter int unsigned QUEUE_W = PORT_W + CLASS_W,
     parameter int unsigned WIRE_W = 12
 ) (
-    input logic                                      clk_i,
-    input logic                                      rst_ni,
-    input logic                                      pend_valid_i,
-    input lane_t                                     pend_lane_i,
-    input copy_t                                     pend_copy_i,
-    input class_t                                    pend_class_i,
-    input latest_start_t                             pend_close_i,
-    input logic                                      pend_return_i,
-    input logic            [    N_LINE_PORTS-1:0]    txrec_valid_i,
-    input tx_record_t      [    N_LINE_PORTS-1:0]    txrec_i,
-    input logic            [    N_LINE_PORTS-1:0]    tx_flush_i,
-    input logic            [    N_LINE_PORTS-1:0]    tx_written_valid_i,
-    input logic            [    N_LINE_PORTS-1:0][1:0][7:0] tx_sent_i,
-    input logic            [  NUM_LINE_LANES-1:0]    mac_write_i,  // the MAC writes a record
-    input logic                                      ret_take_i,
-    input lane_t                                     ret_take_lane_i,
-    input logic                                      ret_drop_i,
-    input logic                                      drop_valid_i,
-    input lane_t                                     drop_lane_i,
-    input class_t                                    drop_class_i,
-    input copy_t                                     drop_copy_i,
-    input logic                                      drop_return_i,
-    input logic                                      discard_valid_i,
-    input port_t                                     discard_port_i,
-    input class_t                                    discard_class_i,
-    input copy_t                                     discard_copy_i,
-    input logic                                      host_sent_valid_i,
-    input copy_t                                     host_sent_copy_i,
-    input ts_t                                       host_sent_ts_i,
-    input logic                                      sel_valid_i,
-    input lane_t                                     sel_lane_i,
-    input logic            [          WIRE_W-1:0]    sel_bytes_i,
-    input logic                                      rel_claim_i,
-    input logic                                      sev_ready_i
+    input logic clk_i,
+    input logic rst_ni,
+    input logic pend_valid_i,
+    input lane_t pend_lane_i,
+    input copy_t pend_copy_i,
+    input class_t pend_class_i,
+    input latest_start_t pend_close_i,
+    input logic pend_return_i,
+    input logic [N_LINE_PORTS-1:0] txrec_valid_i,
+    input tx_record_t [N_LINE_PORTS-1:0] txrec_i,
+    input logic [N_LINE_PORTS-1:0] tx_flush_i,
+    input logic [N_LINE_PORTS-1:0] tx_written_valid_i,
+    input logic [N_LINE_PORTS-1:0][1:0][7:0] tx_sent_i,
+    input logic [NUM_LINE_LANES-1:0] mac_write_i,  // the MAC writes a record
+    input logic ret_take_i,
+    input lane_t ret_take_lane_i,
+    input logic ret_drop_i,
+    input logic drop_valid_i,
+    input lane_t drop_lane_i,
+    input class_t drop_class_i,
+    input copy_t drop_copy_i,
+    input logic drop_return_i,
+    input logic discard_valid_i,
+    input port_t discard_port_i,
+    input class_t discard_class_i,
+    input copy_t discard_copy_i,
+    input logic host_sent_valid_i,
+    input copy_t host_sent_copy_i,
+    input ts_t host_sent_ts_i,
+    input logic sel_valid_i,
+    input lane_t sel_lane_i,
+    input logic [WIRE_W-1:0] sel_bytes_i,
+    input logic rel_claim_i,
+    input logic sev_ready_i
 );
 
   // OUTPUTS
   typedef struct packed {
-    logic [NUM_TX_LANES-1:0]                   pending_full;
-    logic [N_LINE_PORTS-1:0]                   txrec_ready;
-    logic [N_LINE_PORTS-1:0]                   flush_busy;
-    logic [NUM_LINE_LANES-1:0]                 ret_valid;
-    copy_t [NUM_LINE_LANES-1:0]                ret_copy;
-    class_t [NUM_LINE_LANES-1:0]               ret_class;
+    logic [NUM_TX_LANES-1:0]                    pending_full;
+    logic [N_LINE_PORTS-1:0]                    txrec_ready;
+    logic [N_LINE_PORTS-1:0]                    flush_busy;
+    logic [NUM_LINE_LANES-1:0]                  ret_valid;
+    copy_t [NUM_LINE_LANES-1:0]                 ret_copy;
+    class_t [NUM_LINE_LANES-1:0]                ret_class;
     logic [NUM_LINE_LANES-1:0][NUM_CLASSES-1:0] ret_classes;
-    logic                                      discard_room;
-    logic                                      host_sent_ready;
-    logic                                      refund_valid;
-    logic [QUEUE_W-1:0]                        refund_queue;
-    logic [WIRE_W-1:0]                         refund_bytes;
-    logic                                      done_valid;
-    logic [QUEUE_W-1:0]                        done_queue;
-    logic                                      rel_valid;
-    release_t                                  rel;
-    logic                                      sev_valid;
-    stat_event_t                               sev;
-    logic                                      tsev_valid;
-    ts_event_t                                 tsev;
-    logic [NUM_LINE_LANES-1:0][16:0]           lane_projection;
-    logic [N_LINE_PORTS:0][31:0]               projection;
-    logic [N_LINE_PORTS:0][31:0]               sent_count;
-    logic [N_LINE_PORTS:0][31:0]               drop_count;
-    logic [N_LINE_PORTS-1:0][31:0]             late_count;
-    logic [N_LINE_PORTS-1:0][31:0]             too_long_count;
-    logic [N_LINE_PORTS-1:0][31:0]             overrun_count;
+    logic                                       discard_room;
+    logic                                       host_sent_ready;
+    logic                                       refund_valid;
+    logic [QUEUE_W-1:0]                         refund_queue;
+    logic [WIRE_W-1:0]                          refund_bytes;
+    logic                                       done_valid;
+    logic [QUEUE_W-1:0]                         done_queue;
+    logic                                       rel_valid;
+    release_t                                   rel;
+    logic                                       sev_valid;
+    stat_event_t                                sev;
+    logic                                       tsev_valid;
+    ts_event_t                                  tsev;
+    logic [NUM_LINE_LANES-1:0][16:0]            lane_projection;
+    logic [N_LINE_PORTS:0][31:0]                projection;
+    logic [N_LINE_PORTS:0][31:0]                sent_count;
+    logic [N_LINE_PORTS:0][31:0]                drop_count;
+    logic [N_LINE_PORTS-1:0][31:0]              late_count;
+    logic [N_LINE_PORTS-1:0][31:0]              too_long_count;
+    logic [N_LINE_PORTS-1:0][31:0]              overrun_count;
   } outputs_t;
 
   outputs_t dut;
@@ -228,8 +228,7 @@ module M61_lost
   always_comb begin
     for (int l = 0; l < NUM_LINE_LANES; l++) begin
       logic [3:0] left;
-      left = u_dut.lost_q[l] -
-          4'(u_dut.walk_pop && (32'(u_dut.walk_lane) == l) && u_dut.walk_lost);
+      left = u_dut.lost_q[l] - 4'(u_dut.walk_pop && (32'(u_dut.walk_lane) == l) && u_dut.walk_lost);
       left_design[l] = (!u_dut.flush_q[l/2] || !u_dut.pend_valid[l]) ? '0 : left;
       left_mutant[l] = (!u_dut.flush_q[l/2] && !u_dut.pend_valid[l]) ? '0 : left;
     end
