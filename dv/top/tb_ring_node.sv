@@ -98,6 +98,9 @@ module tb_ring_node #(
   `include "topregs_axil.svh"
   `include "topregs_checks.svh"
 
+  // The end station has no capture source.
+  initial capture = '0;
+
   // STREAMS OF THE RING
   // Stream k is talked by node k and heard by the node two hops further on
   // port 1, so each node talks one stream, hears one and relays one.
