@@ -99,9 +99,11 @@ build-%: FORCE
 # coverage. $(call verilator_build,TEST,OBJ_DIR,OPTIONS) builds the harness
 # that holds TEST, and $(call verilator_run,TEST,OBJ_DIR,SEED) runs TEST on
 # SEED. A harness is built once for all its tests.
-# VERILATOR_RAND_RESET picks the start value of every variable, design and
-# testbench alike: 0 for zero, 2 for random values drawn from the seed.
-VERILATOR_RAND_RESET ?= 0
+# VERILATOR_RAND_RESET picks the start value of every four-state variable
+# without an initializer, design and testbench alike: 2 for random values
+# drawn from the seed, 0 for zero. Note that every word of an unpacked array
+# gets the same value.
+VERILATOR_RAND_RESET ?= 2
 VERILATOR_SIM_OPTIONS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique
 verilator_build = $(VERILATOR) $(VERILATOR_SIM_OPTIONS) $(3) --top-module $(call top_of,$(1)) \
