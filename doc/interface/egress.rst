@@ -233,25 +233,31 @@ Late copies
 -----------
 
 A tx record with sent=0 and late=1 moves its copy from the lane's pending
-FIFO to the lane's returned FIFO (16 copies). The copy keeps its cells and
-is neither released nor reported to statistics. Its wire bytes leave the
-projection, its shaper gets back the 8W bits it was charged, and ``LATE``
-of the port counts it.
+FIFO to the lane's returned copies. The copy keeps its cells and is neither
+released nor reported to statistics. Its wire bytes leave the projection,
+its shaper gets back the 8W bits it was charged, and ``LATE`` of the port
+counts it.
 
-The returned FIFO of a lane goes ahead of the queues of its classes:
+Each line lane keeps its returned copies in one store of 16 entries, as one
+list per class. A class's list holds its copies in the order in which their
+records were taken, and it goes ahead of the class's queue. The classes of
+a lane do not wait for each other:
 
-* the copy at its front is the head of its class, and is eligible only
-  when no other copy of its queue is in flight,
-* a selected front copy stays at the front until its outcome, so that it
-  keeps its place if it comes back late again, and no other returned copy
-  of the lane is selected meanwhile,
-* a class that has a returned copy behind the front is not eligible until
-  that copy reaches the front,
+* the copy at the front of a class's list is the head of its class, and is
+  eligible only when no other copy of its queue is in flight,
+* a selected front copy stays at the front of its list until its outcome,
+  so that it keeps its place if it comes back late again, and no other
+  returned copy of its class is selected meanwhile,
+* the front copies of the other classes stay eligible meanwhile, and so
+  does every other class while a front copy waits for a later window. A
+  late copy of one class thus never holds back the returned copies of
+  another class of its lane, and several returned copies of a lane, at most
+  one per class, can be on their way again at once,
 * a class's queue is served again only when the lane holds no returned
   copy of the class.
 
 Since a lane selects no copy from a queue while its pending and returned
-copies together reach 8, the returned FIFO never holds more than 9 copies,
+copies together reach 8, a lane never holds more than 9 returned copies,
 and a lane that is full of returned copies can always take them again.
 Returned copies stay through a tx reset of their port, like queued copies.
 A class should not move to the other lane while it has returned copies.
@@ -283,8 +289,8 @@ window count.
 A head copy whose wire length is above the ``MAX_SDU`` of its queue (when
 not zero) is dropped the same way.
 
-A dropped copy is taken from its queue, or from the front of its lane's
-returned FIFO when it came back late, in a cycle in which no lane selects.
+A dropped copy is taken from its queue, or from the front of its class's
+returned copies when it came back late, in a cycle in which no lane selects.
 It gives one ``STAT_EGRESS_DROP`` event with reason ``DROP_TOO_LONG`` and
 one release, and counts in ``DROPPED`` and ``TOO_LONG`` of its port. It is
 not in the projection and is not charged.
@@ -314,7 +320,7 @@ the idle slope and hi and lo the bounds from its registers.
      - max(c + I - 8W + R, -lo)
    * - Else, a late copy of the class returned two cycles before
      - c + I + R
-   * - Else, the queue or the lane's returned FIFO holds a copy of the class
+   * - Else, the queue or the lane's returned copies hold a copy of the class
      - min(c + I, hi)
    * - Else, c >= -I
      - 0
@@ -365,7 +371,7 @@ reported, less the words requested and not yet returned, less 2 words for
 the delay of the space count. A cell needs room for its words (four, or
 fewer at the end of the copy). The first cell of a copy needs room for the
 copy's first two cells (or the whole copy if it is shorter) and fewer than
-8 copies in the lane's pending and returned FIFOs together, a returned copy
+8 copies in the lane's pending FIFO and returned copies together, a returned copy
 on its way again counting once (for the host lane, a free entry in its copy
 FIFO).
 
@@ -521,12 +527,21 @@ statistics event:
   reset.
 
 For a sent copy whose gate had a close in sight at its selection,
-``TX_OVERRUN`` of the port counts it when its SFD timestamp plus t(W - 20)
-is after that close (now + ``remain`` in the cycle after the selection),
-both in the same epoch and the seconds compared modulo 4. This is the transmission overrun
-of IEEE 802.1Q, 12.29.1.1.1, for frames that are sent whole. A preempted
-frame that ends later because of the express frames between its fragments
-counts only if its own bytes pass the close.
+``TX_OVERRUN`` of the port counts it when the copy's end is after that close
+(now + ``remain`` in the cycle after the selection), both in the same epoch
+and the seconds compared modulo 4. This is the transmission overrun of IEEE
+802.1Q, 12.29.1.1.1. The end is taken from the record:
+
+* For a copy sent whole (``frag_end.valid`` = 0) it is the SFD timestamp
+  plus t(W - 20), with the epoch of the SFD timestamp.
+* For a copy that the MAC sent in two or more fragments (``frag_end.valid``
+  = 1) it is ``frag_end``, the stamp of its last FCS byte (see the MAC's tx
+  records), plus 8 ns at 1 Gb/s and 7 ns at 10 Gb/s, with the epoch of
+  ``frag_end``. The express frames, holds and other packets between its
+  fragments thus count, and a preempted copy whose own bytes end before the
+  close still counts when its last fragment ends after it.
+
+The count changes within 5 cycles of the record being taken.
 
 Since a lane reads the first cell of a copy only while its pending FIFO has
 a free entry, the FIFO never overflows. The check is made from the cycle
@@ -617,7 +632,7 @@ With ``tx_written_valid_i`` low no record is taken as lost.
 Each copy that the walk reports, as sent or as a drop, ends its flight as a
 tx record would. Its length leaves the port's projection, it no longer
 counts as in flight for its queue, and a returned copy that had been
-selected again leaves the front of its lane's returned copies.
+selected again leaves the front of its class's returned copies.
 
 Registers
 ---------
@@ -752,7 +767,7 @@ the egress side is answered in the next cycle with status
 Reset
 -----
 
-A core reset empties every queue and every pending and returned FIFO, and
+A core reset empties every queue, pending FIFO and list of returned copies, and
 clears every counter, credit and register but ``PATH`` and ``ADMIT``, which
 take the reset values above. The queue-entry RAM is not cleared. A sweep of
 N_QENTRIES cycles builds the free list, and ``init_done_o`` rises when it

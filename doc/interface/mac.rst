@@ -444,7 +444,8 @@ and the SFD, or as mPackets when it is preemptable and preemption is active.
 - Both widths send minimum frames back to back at line rate.
 
 Each copy returns one ``tx_record_t`` when its last byte has left: ``sent``,
-the lane (``preempt``) and the egress timestamp. A copy whose tx lane runs dry
+the lane (``preempt``), the egress timestamp and ``frag_end`` (see Records
+and counters of the MAC merge). A copy whose tx lane runs dry
 before its end is cut: GMII raises ``tx_er`` for the rest of the frame and
 sends a wrong FCS, XGMII sends an error character and a terminate. It is
 counted in ``TX_UNDERRUNS`` and returns ``sent`` = 0, and the rest of the copy
@@ -667,7 +668,14 @@ Records and counters
 ~~~~~~~~~~~~~~~~~~~~
 
 A preempted copy returns one tx record, when the FCS of its last fragment has
-left, with the timestamp of its first fragment. Records follow the order in
+left, with the timestamp of its first fragment. Its ``frag_end`` has
+``valid`` set and gives the stamp of the last FCS byte of the last fragment:
+the time of the tx clock edge that launches that byte (GMII), or the column
+holding it (XGMII), onto the pins, as ``ts_of`` takes it, cut to the epoch,
+the two low bits of the seconds and the nanoseconds. Like every stamp it is
+within one line period of the wire time of that byte. A copy sent whole, a
+late copy and a copy that ends with an underrun return ``frag_end`` = 0.
+Records follow the order in
 which copies end or are found late, so an express copy sent between two
 fragments returns its record before the preemptable copy it interrupted,
 and each lane's records stay in that lane's order.
