@@ -223,10 +223,9 @@ module mtn_egress #(
   mtn_pkg::lane_t latest_lane;
   mtn_pkg::latest_start_t latest;
   mtn_pkg::latest_start_t close;
-  logic [NUM_LINE_LANES-1:0] ret_valid;
-  mtn_pkg::copy_t [NUM_LINE_LANES-1:0] ret_copy;
-  mtn_pkg::class_t [NUM_LINE_LANES-1:0] ret_class;
-  mtn_pkg::len_t [NUM_LINE_LANES-1:0] ret_length;
+  logic [NUM_LINE_LANES-1:0][NUM_CLASSES-1:0] ret_valid;
+  mtn_pkg::copy_t ret_copy;
+  mtn_pkg::len_t [NUM_LINE_LANES-1:0][NUM_CLASSES-1:0] ret_length;
   logic [NUM_LINE_LANES-1:0][NUM_CLASSES-1:0] ret_classes;
   logic [NUM_LINE_LANES-1:0][PROJ_W-1:0] lane_projection;
   logic refund_valid;
@@ -247,12 +246,6 @@ module mtn_egress #(
     end
   end
 
-  always_comb begin
-    for (int l = 0; l < NUM_LINE_LANES; l++) begin
-      ret_length[l] = ret_copy[l].wire_length;
-    end
-  end
-
   mtn_scheduler #(
       .N_LINE_PORTS(N_LINE_PORTS),
       .N_QENTRIES  (N_QENTRIES),
@@ -265,7 +258,6 @@ module mtn_egress #(
       .head_known_i      (head_known),
       .head_length_i     (head_length),
       .ret_valid_i       (ret_valid),
-      .ret_class_i       (ret_class),
       .ret_length_i      (ret_length),
       .ret_classes_i     (ret_classes),
       .lane_full_i       (line_pending_full[NUM_LINE_LANES-1:0]),
@@ -308,12 +300,11 @@ module mtn_egress #(
   );
 
   // COPY TO THE LANE OR THE DISCARDS
-  // A copy taken from a lane's returned FIFO is held for the cycle in which
-  // a queue copy would come from the entry RAM.
+  // A copy taken from a lane's returned copies comes from the tracker in the
+  // cycle in which a queue copy comes from the head flops.
   logic lane_deq_valid;
   logic return_pending_q;
   logic discard_pending_q;
-  mtn_pkg::copy_t return_copy_q;
   mtn_pkg::port_t discard_port_q;
   mtn_pkg::class_t discard_class_q;
 
@@ -323,15 +314,11 @@ module mtn_egress #(
     if (!rst_ni) begin
       return_pending_q  <= 1'b0;
       discard_pending_q <= 1'b0;
-      return_copy_q     <= '0;
       discard_port_q    <= '0;
       discard_class_q   <= '0;
     end else begin
       return_pending_q  <= deq_return;
       discard_pending_q <= deq_discard;
-      if (deq_return) begin
-        return_copy_q <= ret_copy[deq_lane[$clog2(NUM_LINE_LANES)-1:0]];
-      end
       if (deq_discard) begin
         discard_port_q  <= mtn_pkg::port_t'(deq_queue >> mtn_pkg::CLASS_W);
         discard_class_q <= deq_queue[mtn_pkg::CLASS_W-1:0];
@@ -339,7 +326,7 @@ module mtn_egress #(
     end
   end
 
-  assign deq_copy = return_pending_q ? return_copy_q : queue_copy;
+  assign deq_copy = return_pending_q ? ret_copy : queue_copy;
   assign deq_copy_valid = (queue_copy_valid || return_pending_q) && !discard_pending_q;
   assign discard_copy_valid = (queue_copy_valid || return_pending_q) && discard_pending_q;
 
@@ -462,12 +449,13 @@ module mtn_egress #(
       .tx_sent_i         (tx_sent_i),
       .flush_busy_o      (flush_busy),
       .ret_valid_o       (ret_valid),
-      .ret_copy_o        (ret_copy),
-      .ret_class_o       (ret_class),
+      .ret_length_o      (ret_length),
       .ret_classes_o     (ret_classes),
       .ret_take_i        (deq_return && !deq_discard),
       .ret_take_lane_i   (deq_lane),
+      .ret_take_class_i  (deq_queue[mtn_pkg::CLASS_W-1:0]),
       .ret_drop_i        (deq_return && deq_discard),
+      .ret_copy_o        (ret_copy),
       .drop_valid_i      (drop_valid),
       .drop_lane_i       (drop_lane),
       .drop_class_i      (drop_class),

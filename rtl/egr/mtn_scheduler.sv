@@ -32,10 +32,9 @@ module mtn_scheduler #(
     input logic [NUM_QUEUES-1:0][LENGTH_W-1:0] queue_length_i,
     input logic [NUM_QUEUES-1:0] head_known_i,
     input mtn_pkg::len_t [NUM_QUEUES-1:0] head_length_i,
-    // copies returned late, front of each line lane
-    input logic [NUM_LINE_LANES-1:0] ret_valid_i,
-    input mtn_pkg::class_t [NUM_LINE_LANES-1:0] ret_class_i,
-    input mtn_pkg::len_t [NUM_LINE_LANES-1:0] ret_length_i,
+    // copies returned late, front of each class of each line lane
+    input logic [NUM_LINE_LANES-1:0][NUM_CLASSES-1:0] ret_valid_i,
+    input mtn_pkg::len_t [NUM_LINE_LANES-1:0][NUM_CLASSES-1:0] ret_length_i,
     input logic [NUM_LINE_LANES-1:0][NUM_CLASSES-1:0] ret_classes_i,  // classes held anywhere
     input logic [NUM_LINE_LANES-1:0] lane_full_i,  // pending and returned copies reach the limit
     // gates and ports
@@ -155,10 +154,10 @@ module mtn_scheduler #(
       if (p < int'(N_LINE_PORTS)) begin
         l = 2 * p + int'(preempt_map_i[p][c]);
         if (ret_classes_i[l][c]) begin
-          head_return[q] = ret_valid_i[l] && (ret_class_i[l] == c);
+          head_return[q] = ret_valid_i[l][c];
           head_valid[q] = head_return[q] && (inflight_q[q] == '0);
           backlog[q] = 1'b1;
-          head_length[q] = ret_length_i[l];
+          head_length[q] = ret_length_i[l][c];
         end
       end
     end
@@ -405,7 +404,7 @@ module mtn_scheduler #(
   always_comb begin
     lane_return = '0;
     for (int l = 0; l < NUM_LINE_LANES; l++) begin
-      lane_return[l] = ret_valid_i[l] && (ret_class_i[l] == lane_class[l]);
+      lane_return[l] = ret_valid_i[l][lane_class[l]];
     end
     for (int l = 0; l < NUM_TX_LANES; l++) begin
       lane_payload[l] = {lane_return[l], lane_class[l]};
@@ -440,7 +439,7 @@ module mtn_scheduler #(
   end
 
   // Discards take the cycles that no lane wants. A returned head is
-  // dropped from the front of its lane's returned FIFO.
+  // dropped from the front of its class's returned copies.
   logic discard_valid;
   logic [QUEUE_W-1:0] discard_queue;
   logic discard_return;

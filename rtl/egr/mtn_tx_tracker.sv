@@ -25,7 +25,7 @@ module mtn_tx_tracker #(
     input mtn_pkg::copy_t pend_copy_i,
     input mtn_pkg::class_t pend_class_i,
     input mtn_pkg::latest_start_t pend_close_i,
-    input logic pend_return_i,  // the copy was taken from the returned FIFO
+    input logic pend_return_i,  // the copy was taken from the returned copies
     output logic [NUM_TX_LANES-1:0] pending_full_o,
     // tx records
     input logic [N_LINE_PORTS-1:0] txrec_valid_i,
@@ -38,14 +38,15 @@ module mtn_tx_tracker #(
     // sent bit of each of the last eight records per lane, bit 0 the last
     input logic [N_LINE_PORTS-1:0][1:0][7:0] tx_sent_i,
     output logic [N_LINE_PORTS-1:0] flush_busy_o,
-    // copies returned late, per line lane
-    output logic [NUM_LINE_LANES-1:0] ret_valid_o,
-    output mtn_pkg::copy_t [NUM_LINE_LANES-1:0] ret_copy_o,
-    output mtn_pkg::class_t [NUM_LINE_LANES-1:0] ret_class_o,
-    output logic [NUM_LINE_LANES-1:0][NUM_CLASSES-1:0] ret_classes_o,
+    // copies returned late, front of each class of each line lane
+    output logic [NUM_LINE_LANES-1:0][NUM_CLASSES-1:0] ret_valid_o,
+    output mtn_pkg::len_t [NUM_LINE_LANES-1:0][NUM_CLASSES-1:0] ret_length_o,
+    output logic [NUM_LINE_LANES-1:0][NUM_CLASSES-1:0] ret_classes_o,  // classes held anywhere
     input logic ret_take_i,  // the front copy is selected again
     input mtn_pkg::lane_t ret_take_lane_i,
-    input logic ret_drop_i,  // the front copy of that lane is dropped as too long
+    input mtn_pkg::class_t ret_take_class_i,
+    input logic ret_drop_i,  // the front copy of that lane and class is dropped as too long
+    output mtn_pkg::copy_t ret_copy_o,  // copy taken or dropped in the cycle before
     // aborted copies that never reached a FIFO, taken in the cycle given
     input logic drop_valid_i,
     input mtn_pkg::lane_t drop_lane_i,
@@ -100,6 +101,7 @@ module mtn_tx_tracker #(
   localparam int unsigned COUNT_W = $clog2(PENDING_DEPTH) + 1;
   localparam int unsigned RETURN_DEPTH = 2 * PENDING_DEPTH;
   localparam int unsigned RETURN_COUNT_W = $clog2(RETURN_DEPTH) + 1;
+  localparam int unsigned RETURN_INDEX_W = $clog2(RETURN_DEPTH);
   localparam int unsigned PORT_INDEX_W = (N_LINE_PORTS > 1) ? $clog2(N_LINE_PORTS) : 1;
   localparam int unsigned LANE_INDEX_W = $clog2(NUM_LINE_LANES);
   localparam int unsigned MIN_WIRE_BYTES = mtn_pkg::MIN_FRAME_BYTES;
@@ -117,14 +119,16 @@ module mtn_tx_tracker #(
   mtn_pkg::latest_start_t [NUM_LINE_LANES-1:0] pend_head_close;
 
   logic [NUM_LINE_LANES-1:0] ret_push;
-  logic [NUM_LINE_LANES-1:0] ret_pop;
-  logic [NUM_LINE_LANES-1:0] ret_fifo_valid;
-  logic [NUM_LINE_LANES-1:0] ret_busy_q;  // the front copy is on its way again
-  logic [NUM_LINE_LANES-1:0] ret_done;  // and has its outcome
+  logic [NUM_LINE_LANES-1:0] ret_finish;  // a front copy on its way again has its outcome
+  logic [NUM_LINE_LANES-1:0] ret_leave;  // and leaves
+  mtn_pkg::class_t [NUM_LINE_LANES-1:0] ret_finish_class;
   logic [NUM_LINE_LANES-1:0] pend_head_return;
-  logic [NUM_LINE_LANES-1:0] ret_ready;
-  logic [NUM_LINE_LANES-1:0][RETURN_COUNT_W-1:0] ret_count;
-  logic [NUM_LINE_LANES-1:0][NUM_CLASSES-1:0][RETURN_COUNT_W-1:0] ret_class_count_q;
+  logic [NUM_LINE_LANES-1:0] ret_room;
+  logic [NUM_LINE_LANES-1:0][RETURN_COUNT_W-1:0] ret_waiting;
+  logic [NUM_LINE_LANES-1:0][NUM_CLASSES-1:0][RETURN_INDEX_W-1:0] ret_front;
+  mtn_pkg::copy_t [NUM_LINE_LANES-1:0] ret_read_copy;
+  logic [LANE_INDEX_W-1:0] ret_read_lane_q;
+  logic [RETURN_INDEX_W-1:0] ret_read_index_q;
 
   logic [N_LINE_PORTS-1:0] flush_q;
   logic walk_valid;
@@ -179,7 +183,6 @@ module mtn_tx_tracker #(
   for (genvar l = 0; l < NUM_LINE_LANES; l++) begin : g_lane
     logic [ PEND_W-1:0] pend_word;
     logic [ENTRY_W-1:0] pend_entry;
-    logic [ENTRY_W-1:0] ret_entry;
 
     assign pend_push[l] = pend_valid_i && (32'(pend_lane_i) == l);
 
@@ -205,68 +208,56 @@ module mtn_tx_tracker #(
     assign pend_head[l] = mtn_pkg::copy_t'(pend_entry[COPY_W-1:0]);
     assign pend_head_class[l] = mtn_pkg::class_t'(pend_entry[ENTRY_W-1:COPY_W]);
 
-    // A late copy moves from the pending FIFO to the returned FIFO of its
-    // lane, and the scheduler takes it from there ahead of its queue. The
-    // front copy stays in the FIFO while it is on its way again, so that it
-    // keeps its place ahead of the returned copies behind it if it comes
-    // back late once more.
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        ret_busy_q[l] <= 1'b0;
-      end else if (ret_take_i && (32'(ret_take_lane_i) == l)) begin
-        ret_busy_q[l] <= 1'b1;
-      end else if (ret_done[l]) begin
-        ret_busy_q[l] <= 1'b0;
-      end
-    end
-
-    assign ret_valid_o[l] = ret_fifo_valid[l] && !ret_busy_q[l];
-
-    mtn_sync_fifo #(
-        .WIDTH(ENTRY_W),
+    // A late copy moves from the pending FIFO to the returned copies of its
+    // lane, where the scheduler takes the front copy of each class ahead of
+    // its queue. The front copy stays while it is on its way again, so that
+    // it keeps its place in its class if it comes back late once more.
+    mtn_tx_returned #(
         .DEPTH(RETURN_DEPTH)
     ) u_returned (
-        .clk_i     (clk_i),
-        .rst_ni    (rst_ni),
-        .flush_i   (1'b0),
-        .wr_valid_i(ret_push[l]),
-        .wr_data_i (pend_entry),
-        .wr_ready_o(ret_ready[l]),
-        .rd_valid_o(ret_fifo_valid[l]),
-        .rd_data_o (ret_entry),
-        .rd_ready_i(ret_pop[l]),
-        .count_o   (ret_count[l])
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .push_i         (ret_push[l]),
+        .push_class_i   (pend_head_class[l]),
+        .push_copy_i    (pend_head[l]),
+        .room_o         (ret_room[l]),
+        .take_i         (ret_take_i && (32'(ret_take_lane_i) == l)),
+        .take_class_i   (ret_take_class_i),
+        .finish_i       (ret_finish[l]),
+        .finish_class_i (ret_finish_class[l]),
+        .finish_leave_i (ret_leave[l]),
+        .discard_i      (ret_drop_i && (32'(ret_take_lane_i) == l)),
+        .discard_class_i(ret_take_class_i),
+        .ready_o        (ret_valid_o[l]),
+        .held_o         (ret_classes_o[l]),
+        .length_o       (ret_length_o[l]),
+        .front_o        (ret_front[l]),
+        .read_index_i   (ret_read_index_q),
+        .read_copy_o    (ret_read_copy[l]),
+        .waiting_o      (ret_waiting[l])
     );
 
-    assign ret_copy_o[l] = mtn_pkg::copy_t'(ret_entry[COPY_W-1:0]);
-    assign ret_class_o[l] = mtn_pkg::class_t'(ret_entry[ENTRY_W-1:COPY_W]);
-
     // The lane starts no copy while its pending and returned copies fill
-    // the pending depth, so the returned FIFO never overflows. A returned
+    // the pending depth, so the returned copies never overflow. A returned
     // copy on its way again counts once.
-    assign pending_full_o[l] =
-        ((RETURN_COUNT_W + 1)'(pend_count[l]) + (RETURN_COUNT_W + 1)'(ret_count[l]) -
-         (RETURN_COUNT_W + 1)'(ret_busy_q[l])) >= (RETURN_COUNT_W + 1)'(PENDING_DEPTH);
+    assign pending_full_o[l] = ((RETURN_COUNT_W + 1)'(pend_count[l]) +
+                                (RETURN_COUNT_W + 1)'(ret_waiting[l])) >=
+        (RETURN_COUNT_W + 1)'(PENDING_DEPTH);
+  end
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        ret_class_count_q[l] <= '0;
-      end else begin
-        for (int c = 0; c < NUM_CLASSES; c++) begin
-          logic add;
-          logic remove;
-          add = ret_push[l] && (pend_head_class[l] == mtn_pkg::class_t'(c));
-          remove = ret_pop[l] && (ret_class_o[l] == mtn_pkg::class_t'(c));
-          ret_class_count_q[l][c] <= ret_class_count_q[l][c] + RETURN_COUNT_W'(add) -
-              RETURN_COUNT_W'(remove);
-        end
-      end
-    end
-
-    for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class
-      assign ret_classes_o[l][c] = (ret_class_count_q[l][c] != '0);
+  // The copy taken or dropped is read from its entry in the next cycle, which
+  // keeps the class choice off the late selection path.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ret_read_lane_q  <= '0;
+      ret_read_index_q <= '0;
+    end else if (ret_take_i || ret_drop_i) begin
+      ret_read_lane_q  <= LANE_INDEX_W'(ret_take_lane_i);
+      ret_read_index_q <= ret_front[LANE_INDEX_W'(ret_take_lane_i)][ret_take_class_i];
     end
   end
+
+  assign ret_copy_o = ret_read_copy[ret_read_lane_q];
 
   assign pending_full_o[HOST_LANE] = 1'b0;
 
@@ -380,10 +371,10 @@ module mtn_tx_tracker #(
   assign rec_lane = {rec_port, txrec_i[rec_port].preempt};
   assign rec_late = txrec_i[rec_port].late && !txrec_i[rec_port].sent;
 
-  // A late record needs room in the returned FIFO, unless its copy is
-  // still in it. Any other record releases its copy and so waits for a
+  // A late record needs room in the returned copies, unless its copy is
+  // still there. Any other record releases its copy and so waits for a
   // cycle in which the read engine does not release.
-  assign rec_blocked = rec_late ? (!ret_ready[rec_lane] && !pend_head_return[rec_lane]) :
+  assign rec_blocked = rec_late ? (!ret_room[rec_lane] && !pend_head_return[rec_lane]) :
       rel_claim_i;
   assign rec_take = rec_any && sev_ready_i && !drop_valid_i && !walk_pop && !rec_blocked;
 
@@ -396,25 +387,24 @@ module mtn_tx_tracker #(
     txrec_ready_o[rec_port] = rec_take;
     pend_pop = '0;
     ret_push = '0;
-    ret_pop = '0;
-    ret_done = '0;
+    ret_finish = '0;
+    ret_leave = '0;
+    ret_finish_class = pend_head_class;
     if (walk_pop) begin
-      pend_pop[walk_lane] = 1'b1;
-      ret_pop[walk_lane]  = pend_head_return[walk_lane];
-      ret_done[walk_lane] = pend_head_return[walk_lane];
+      pend_pop[walk_lane]   = 1'b1;
+      ret_finish[walk_lane] = pend_head_return[walk_lane];
+      ret_leave[walk_lane]  = 1'b1;
     end
     if (rec_known) begin
-      pend_pop[rec_lane] = 1'b1;
-      ret_push[rec_lane] = rec_late && !pend_head_return[rec_lane];
-      ret_pop[rec_lane]  = !rec_late && pend_head_return[rec_lane];
-      ret_done[rec_lane] = pend_head_return[rec_lane];
-    end
-    if (ret_drop_i) begin
-      ret_pop[LANE_INDEX_W'(ret_take_lane_i)] = 1'b1;
+      pend_pop[rec_lane]   = 1'b1;
+      ret_push[rec_lane]   = rec_late && !pend_head_return[rec_lane];
+      ret_finish[rec_lane] = pend_head_return[rec_lane];
+      ret_leave[rec_lane]  = !rec_late;
     end
     if (drop_valid_i && drop_return_i && (32'(drop_lane_i) < NUM_LINE_LANES)) begin
-      ret_pop[LANE_INDEX_W'(drop_lane_i)]  = 1'b1;
-      ret_done[LANE_INDEX_W'(drop_lane_i)] = 1'b1;
+      ret_finish[LANE_INDEX_W'(drop_lane_i)]       = 1'b1;
+      ret_leave[LANE_INDEX_W'(drop_lane_i)]        = 1'b1;
+      ret_finish_class[LANE_INDEX_W'(drop_lane_i)] = drop_class_i;
     end
   end
 
@@ -712,13 +702,6 @@ module mtn_tx_tracker #(
   // CHECKS
   `MTN_ASSERT_NEVER(RecordWithoutCopy, rec_take && !pend_valid[rec_lane], clk_i, rst_ni)
   `MTN_ASSERT_NEVER(PendingOverflow, |(pend_push & ~pend_ready), clk_i, rst_ni)
-  `MTN_ASSERT_NEVER(ReturnedOverflow, |(ret_push & ~ret_ready), clk_i, rst_ni)
-  `MTN_ASSERT_NEVER(ReturnedPopEmpty, |(ret_pop & ~ret_fifo_valid), clk_i, rst_ni)
-  `MTN_ASSERT_NEVER(ReturnedDropBusy, ret_drop_i && ret_busy_q[LANE_INDEX_W'(ret_take_lane_i)],
-                    clk_i, rst_ni)
-  `MTN_ASSERT_NEVER(ReturnedTakenTwice, ret_take_i && ret_busy_q[LANE_INDEX_W'(ret_take_lane_i)],
-                    clk_i, rst_ni)
-  `MTN_ASSERT_NEVER(ReturnedDoneIdle, |(ret_done & ~ret_busy_q), clk_i, rst_ni)
   `MTN_ASSERT_NEVER(DiscardOverflow, discard_valid_i && !discard_ready, clk_i, rst_ni)
   `MTN_ASSERT_NEVER(RecordTier, rec_any && (rec_tier != '0), clk_i, rst_ni)
   `MTN_ASSERT_NEVER(PendingForHost, pend_valid_i && (32'(pend_lane_i) >= NUM_LINE_LANES), clk_i,
