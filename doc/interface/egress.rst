@@ -535,11 +535,11 @@ and the seconds compared modulo 4. This is the transmission overrun of IEEE
 * For a copy sent whole (``frag_end.valid`` = 0) it is the SFD timestamp
   plus t(W - 20), with the epoch of the SFD timestamp.
 * For a copy that the MAC sent in two or more fragments (``frag_end.valid``
-  = 1) it is ``frag_end``, the stamp of its last FCS byte (see the MAC's tx
-  records), plus 8 ns at 1 Gb/s and 7 ns at 10 Gb/s, with the epoch of
-  ``frag_end``. The express frames, holds and other packets between its
-  fragments thus count, and a preempted copy whose own bytes end before the
-  close still counts when its last fragment ends after it.
+  = 1) it is ``frag_end`` (see Records and counters of the MAC merge) plus
+  16 ns at 1 Gb/s and 13 ns at 10 Gb/s, with the epoch of ``frag_end``. The
+  express frames, holds and other packets between its fragments thus count,
+  and a preempted copy whose own bytes end before the close still counts
+  when its last fragment ends after it.
 
 The count changes within 5 cycles of the record being taken.
 

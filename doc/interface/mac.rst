@@ -668,13 +668,16 @@ Records and counters
 ~~~~~~~~~~~~~~~~~~~~
 
 A preempted copy returns one tx record, when the FCS of its last fragment has
-left, with the timestamp of its first fragment. Its ``frag_end`` has
-``valid`` set and gives the stamp of the last FCS byte of the last fragment:
-the time of the tx clock edge that launches that byte (GMII), or the column
-holding it (XGMII), onto the pins, as ``ts_of`` takes it, cut to the epoch,
-the two low bits of the seconds and the nanoseconds. Like every stamp it is
-within one line period of the wire time of that byte. A copy sent whole, a
-late copy and a copy that ends with an underrun return ``frag_end`` = 0.
+left, with the timestamp of its first fragment. Its ``frag_end``
+(``frag_end_t``) has ``valid`` set and holds ``ts_of`` of the replica time
+one line period before the tx clock edge that launches the last FCS byte of
+the last fragment onto the pins (GMII), or the column that holds its
+terminate character (XGMII, before the shift of a fragment placed four lanes
+later), on the reckoning of the egress timestamp, cut to the epoch, the two
+low bits of the seconds and the nanoseconds. The last FCS byte thus ends on
+the wire 16 ns after ``frag_end`` on GMII and 7 to 16 ns after it on XGMII.
+A copy sent whole, a late copy and a copy that ends with an underrun return
+``frag_end`` = 0.
 Records follow the order in
 which copies end or are found late, so an express copy sent between two
 fragments returns its record before the preemptable copy it interrupted,

@@ -278,7 +278,7 @@ module mm_port
       copy_t copy;
       copy = copies[0].pop_front();
       if (is_late(copy.latest)) begin
-        records.push_back('{preempt: 1'b0, sent: 1'b0, late: 1'b1, egress_ts: '0});
+        records.push_back('{preempt: 1'b0, sent: 1'b0, late: 1'b1, egress_ts: '0, frag_end: '0});
         late_count++;
         continue;
       end
@@ -311,7 +311,7 @@ module mm_port
       copy_t copy;
       copy = copies[1].pop_front();
       if (is_late(copy.latest)) begin
-        records.push_back('{preempt: 1'b1, sent: 1'b0, late: 1'b1, egress_ts: '0});
+        records.push_back('{preempt: 1'b1, sent: 1'b0, late: 1'b1, egress_ts: '0, frag_end: '0});
         late_count++;
         continue;
       end
@@ -418,15 +418,15 @@ module mm_port
   function automatic void finish_packet();
     case (packet)
       PACKET_EXPRESS: begin
-        records.push_back('{preempt: 1'b0, sent: 1'b1, late: 1'b0, egress_ts: stamp(first_stamp)
-                          });
+        records.push_back('{preempt: 1'b0, sent: 1'b1, late: 1'b0, egress_ts: stamp(first_stamp),
+                          frag_end: '0});
         tx_frames++;
         tx_octets += body.size() + 4;
       end
       PACKET_FRAGMENT: begin
         if (pre_sent == pre_data.size()) begin
-          records.push_back('{preempt: 1'b1, sent: 1'b1, late: 1'b0, egress_ts: stamp(pre_stamp)
-                            });
+          records.push_back('{preempt: 1'b1, sent: 1'b1, late: 1'b0, egress_ts: stamp(pre_stamp),
+                            frag_end: '0});
           tx_frames++;
           tx_octets += pre_data.size() + 4;
           pre_open = 0;

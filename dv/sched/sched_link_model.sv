@@ -164,7 +164,7 @@ module sched_link_model #(
       );
     if (late || forced) begin
       tx_record_t record;
-      record = '{preempt: 1'(l), sent: 1'b0, late: 1'b1, egress_ts: '0};
+      record = '{preempt: 1'(l), sent: 1'b0, late: 1'b1, egress_ts: '0, frag_end: '0};
       records.push_back(record);
       copies[id].state = COPY_QUEUED;
       copies[id].returned_ns = master_ns;
@@ -257,7 +257,7 @@ module sched_link_model #(
     int unsigned id;
     tx_record_t  record;
     id = current[l];
-    record = '{preempt: 1'(l), sent: 1'b1, late: 1'b0, egress_ts: sfd_stamp[l]};
+    record = '{preempt: 1'(l), sent: 1'b1, late: 1'b0, egress_ts: sfd_stamp[l], frag_end: '0};
     records.push_back(record);
     if (l == 1 && preempt_active_i) begin
       if (fragments == 1 && copies[id].preempt_mode)

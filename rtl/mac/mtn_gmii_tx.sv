@@ -387,6 +387,8 @@ module mtn_gmii_tx
               done_o.internal  <= internal_q;
               done_o.octets    <= length_q[stream_q] + LEN_W'(4);
               done_o.egress_ts <= ts_q[stream_q];
+              done_o.frag_end  <= (!abort_q && kind_q == KIND_CONTINUE) ? frag_end_of(time_i) :
+                  '0;
               if (stream_q) begin
                 open_q <= 1'b0;
               end

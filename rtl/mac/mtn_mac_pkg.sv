@@ -158,7 +158,14 @@ package mtn_mac_pkg;
     logic                      internal;
     logic [mtn_pkg::LEN_W-1:0] octets;     // with padding and FCS
     mtn_pkg::ts_t              egress_ts;
+    mtn_pkg::frag_end_t        frag_end;
   } tx_done_t;
+
+  function automatic mtn_pkg::frag_end_t frag_end_of(mtn_pkg::ptp_time_t t);
+    mtn_pkg::ts_t stamp;
+    stamp = mtn_pkg::ts_of(t);
+    return '{valid: 1'b1, epoch: stamp.epoch, sec: stamp.sec[1:0], ns: stamp.ns};
+  endfunction
 
   localparam logic [47:0] PAUSE_ADDRESS = 48'h0180_C200_0001;
   localparam logic [15:0] MAC_CONTROL_TYPE = 16'h8808;

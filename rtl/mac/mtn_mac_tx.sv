@@ -345,7 +345,8 @@ module mtn_mac_tx
           preempt: done.preempt,
           sent: done.sent,
           late: done_late,
-          egress_ts: done.egress_ts
+          egress_ts: done.egress_ts,
+          frag_end: done.frag_end
       };
 
   always_comb begin

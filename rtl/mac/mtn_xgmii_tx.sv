@@ -542,6 +542,7 @@ module mtn_xgmii_tx
           done_o.octets    <= length + LEN_W'(4)
               + ((state_q == DATA && !underrun) ? LEN_W'(beat_count) : '0);
           done_o.egress_ts <= ts_q[stream_q];
+          done_o.frag_end <= (!underrun && kind_q == KIND_CONTINUE) ? frag_end_of(time_i) : '0;
           if (stream_q) begin
             open_q <= 1'b0;
           end

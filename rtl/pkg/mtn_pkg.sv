@@ -176,12 +176,22 @@ package mtn_pkg;
     logic [NS_W-1:0]    ns;
   } latest_start_t;
 
+  // Stamp taken as MAC tx ends a copy that it sent in two or more
+  // fragments, cut like latest_start_t
+  typedef struct packed {
+    logic               valid;  // 0: sent whole, late or cut
+    logic [EPOCH_W-1:0] epoch;
+    logic [1:0]         sec;
+    logic [NS_W-1:0]    ns;
+  } frag_end_t;
+
   // Tx record of one copy, returned by MAC tx in lane order
   typedef struct packed {
-    logic  preempt;  // lane of the copy
-    logic  sent;     // 0: the copy was discarded by the MAC
-    logic  late;     // not sent because its latest start had passed
-    ts_t   egress_ts;
+    logic      preempt;  // lane of the copy
+    logic      sent;     // 0: the copy was discarded by the MAC
+    logic      late;     // not sent because its latest start had passed
+    ts_t       egress_ts;
+    frag_end_t frag_end;
   } tx_record_t;
 
   // GATES
