@@ -5,6 +5,7 @@
 -F ../../rtl/mac/mac.f
 ../../rtl/egr/mtn_egr_arbiter.sv
 ../../rtl/egr/mtn_tx_returned.sv
+../../rtl/egr/mtn_tx_overrun.sv
 ../../rtl/egr/mtn_tx_tracker.sv
 mac_tb_pkg.sv
 tx_written_bench.sv

@@ -16,6 +16,7 @@ mtn_scheduler_latest.sv
 mtn_scheduler.sv
 mtn_read_engine.sv
 mtn_tx_returned.sv
+mtn_tx_overrun.sv
 mtn_tx_tracker.sv
 mtn_host_rx.sv
 mtn_host_tx.sv

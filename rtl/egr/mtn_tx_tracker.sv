@@ -625,124 +625,19 @@ module mtn_tx_tracker #(
   end
 
   // TRANSMISSION OVERRUN
-  // A sent copy overran its gate when its end passes the close that the
-  // scheduler saw at selection. A copy sent whole ends its bytes after the
-  // SFD past its SFD time, with the wire time rounded up as admission rounds
-  // it. A copy sent in fragments ends two line periods after the stamp the
-  // MAC took as it ended the last fragment. The sum is taken one stage after
-  // its operands, because the wire time of the copy already fills a cycle.
-  localparam int unsigned AFTER_W = WIRE_W + 9;
-  localparam int unsigned GMII_FRAG_TAIL = 16;  // ns
-  localparam int unsigned XGMII_FRAG_TAIL = 13;
-
-  logic overrun1_valid_q;
-  logic [PORT_INDEX_W-1:0] overrun1_port_q;
-  mtn_pkg::latest_start_t overrun1_close_q;
-  logic [1:0] overrun1_sec_q;
-  logic [mtn_pkg::EPOCH_W-1:0] overrun1_epoch_q;
-  logic [mtn_pkg::NS_W-1:0] overrun1_ns_q;
-  logic [AFTER_W-1:0] overrun1_after_q;  // ns from the stamp to the end
-  logic overrun2_valid_q;
-  logic [PORT_INDEX_W-1:0] overrun2_port_q;
-  mtn_pkg::latest_start_t overrun2_close_q;
-  logic [1:0] overrun2_sec_q;
-  logic [mtn_pkg::EPOCH_W-1:0] overrun2_epoch_q;
-  logic [30:0] overrun2_end_q;
-  logic overrun3_valid_q;
-  logic [PORT_INDEX_W-1:0] overrun3_port_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      overrun1_valid_q <= 1'b0;
-      overrun1_port_q  <= '0;
-      overrun1_close_q <= '0;
-      overrun1_sec_q   <= '0;
-      overrun1_epoch_q <= '0;
-      overrun1_ns_q    <= '0;
-      overrun1_after_q <= '0;
-    end else begin
-      overrun1_valid_q <= rec_known && txrec_i[rec_port].sent && pend_head_close[rec_lane].valid;
-      if (rec_known) begin
-        logic [AFTER_W-1:0] after_sfd;
-        logic [AFTER_W-1:0] wire_ns;
-        logic xgmii;
-        mtn_pkg::frag_end_t frag_end;
-        xgmii = (32'(rec_port) >= N_GMII);
-        frag_end = txrec_i[rec_port].frag_end;
-        after_sfd = AFTER_W'(wire_bytes_of(pend_head[rec_lane].wire_length) - 20);
-        if (xgmii) begin
-          wire_ns = ((after_sfd << 7) + (after_sfd << 6) + (after_sfd << 3) + (after_sfd << 2) +
-                     after_sfd + AFTER_W'(255)) >> 8;
-        end else begin
-          wire_ns = after_sfd << 3;
-        end
-        overrun1_port_q  <= rec_port;
-        overrun1_close_q <= pend_head_close[rec_lane];
-        if (frag_end.valid) begin
-          overrun1_sec_q   <= frag_end.sec;
-          overrun1_epoch_q <= frag_end.epoch;
-          overrun1_ns_q    <= frag_end.ns;
-          overrun1_after_q <= AFTER_W'(xgmii ? XGMII_FRAG_TAIL : GMII_FRAG_TAIL);
-        end else begin
-          overrun1_sec_q   <= txrec_i[rec_port].egress_ts.sec[1:0];
-          overrun1_epoch_q <= txrec_i[rec_port].egress_ts.epoch;
-          overrun1_ns_q    <= txrec_i[rec_port].egress_ts.ns;
-          overrun1_after_q <= wire_ns;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      overrun2_valid_q <= 1'b0;
-      overrun2_port_q  <= '0;
-      overrun2_close_q <= '0;
-      overrun2_sec_q   <= '0;
-      overrun2_epoch_q <= '0;
-      overrun2_end_q   <= '0;
-    end else begin
-      overrun2_valid_q <= overrun1_valid_q;
-      overrun2_port_q  <= overrun1_port_q;
-      overrun2_close_q <= overrun1_close_q;
-      overrun2_sec_q   <= overrun1_sec_q;
-      overrun2_epoch_q <= overrun1_epoch_q;
-      overrun2_end_q   <= 31'(overrun1_ns_q) + 31'(overrun1_after_q);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      overrun3_valid_q <= 1'b0;
-      overrun3_port_q  <= '0;
-    end else begin
-      logic [1:0] end_sec;
-      logic [mtn_pkg::NS_W-1:0] end_ns;
-      logic [1:0] seconds;
-      logic overran;
-      if (overrun2_end_q >= 31'(mtn_pkg::NS_PER_SEC)) begin
-        end_sec = overrun2_sec_q + 1'b1;
-        end_ns  = mtn_pkg::NS_W'(overrun2_end_q - 31'(mtn_pkg::NS_PER_SEC));
-      end else begin
-        end_sec = overrun2_sec_q;
-        end_ns  = mtn_pkg::NS_W'(overrun2_end_q);
-      end
-      seconds = end_sec - overrun2_close_q.sec;
-      overran = (seconds == 2'd0) ? (end_ns > overrun2_close_q.ns) : (seconds != 2'd3);
-      overrun3_valid_q <= overrun2_valid_q && overrun2_close_q.valid &&
-          (overrun2_epoch_q == overrun2_close_q.epoch) &&
-          overran;
-      overrun3_port_q <= overrun2_port_q;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      overrun_count_o <= '0;
-    end else if (overrun3_valid_q) begin
-      overrun_count_o[overrun3_port_q] <= overrun_count_o[overrun3_port_q] + 1'b1;
-    end
-  end
+  mtn_tx_overrun #(
+      .N_LINE_PORTS(N_LINE_PORTS),
+      .N_GMII      (N_GMII)
+  ) u_overrun (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .record_valid_i (rec_known),
+      .record_port_i  (rec_port),
+      .record_i       (txrec_i[rec_port]),
+      .wire_length_i  (pend_head[rec_lane].wire_length),
+      .close_i        (pend_head_close[rec_lane]),
+      .overrun_count_o(overrun_count_o)
+  );
 
   // CHECKS
   `MTN_ASSERT_NEVER(RecordWithoutCopy, rec_take && !pend_valid[rec_lane], clk_i, rst_ni)

@@ -1,9 +1,9 @@
 [gold]
-read_slang -DSYNTHESIS -I rtl/include --top mtn_tx_tracker -G N_LINE_PORTS=1 -G N_GMII=1 rtl/pkg/mtn_pkg.sv rtl/common/mtn_sync_fifo.sv rtl/egr/mtn_egr_arbiter.sv rtl/egr/mtn_tx_returned.sv rtl/egr/mtn_tx_tracker.sv
+read_slang -DSYNTHESIS -I rtl/include --top mtn_tx_tracker -G N_LINE_PORTS=1 -G N_GMII=1 rtl/pkg/mtn_pkg.sv rtl/common/mtn_sync_fifo.sv rtl/egr/mtn_egr_arbiter.sv rtl/egr/mtn_tx_returned.sv rtl/egr/mtn_tx_overrun.sv rtl/egr/mtn_tx_tracker.sv
 prep -top mtn_tx_tracker
 
 [gate]
-read_slang -DSYNTHESIS -I rtl/include --top mtn_tx_tracker -G N_LINE_PORTS=1 -G N_GMII=1 rtl/pkg/mtn_pkg.sv rtl/common/mtn_sync_fifo.sv rtl/egr/mtn_egr_arbiter.sv rtl/egr/mtn_tx_returned.sv build/mutants/M62/rtl/egr/mtn_tx_tracker.sv
+read_slang -DSYNTHESIS -I rtl/include --top mtn_tx_tracker -G N_LINE_PORTS=1 -G N_GMII=1 rtl/pkg/mtn_pkg.sv rtl/common/mtn_sync_fifo.sv rtl/egr/mtn_egr_arbiter.sv rtl/egr/mtn_tx_returned.sv rtl/egr/mtn_tx_overrun.sv build/mutants/M62/rtl/egr/mtn_tx_tracker.sv
 prep -top mtn_tx_tracker
 
 # One line port, as the smallest legal tracker. The extra pass of the loop
