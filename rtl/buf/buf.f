@@ -10,6 +10,7 @@ mtn_admission.sv
 mtn_psfp_meter.sv
 mtn_psfp_gates.sv
 mtn_psfp.sv
+mtn_frer_counters.sv
 mtn_frer_recovery.sv
 mtn_frer_regs.sv
 mtn_frer.sv

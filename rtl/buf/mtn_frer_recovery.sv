@@ -1,4 +1,4 @@
-// Recovery functions of one kind: vector and match algorithms, reset timeout, latent error test and counters.
+// Recovery functions of one kind: vector and match algorithms, reset timeout and latent error test.
 
 `include "mtn_assert.svh"
 
@@ -40,15 +40,6 @@ module mtn_frer_recovery
 
     output logic init_done_o
 );
-
-  typedef enum logic [1:0] {
-    OP_NONE  = 2'd0,
-    OP_FRAME = 2'd1,
-    OP_SWEEP = 2'd2,
-    OP_TABLE = 2'd3
-  } op_e;
-
-  typedef logic [RCVY_COUNTERS-1:0][5:0] increments_t;
 
   // TABLE LAYOUT
   function automatic logic [TBL_DATA_W-1:0] pack_record(rcvy_rec_t r);
@@ -128,36 +119,37 @@ module mtn_frer_recovery
   // no frame possible just after it. So no update ever needs the result of
   // the update in the cycle before, and every forwarded value is a flop one
   // cycle ahead of the update.
-  op_e                entry_op;
-  op_e                entry_op_q;
+  rcvy_op_e           entry_op;
+  rcvy_op_e           entry_op_q;
   logic [INDEX_W-1:0] entry_index;
   logic               take_table;
   logic               take_sweep;
   logic               background;
 
-  assign background = init_done_q && !frame_valid_i && !frame_next_i && (entry_op_q == OP_NONE);
+  assign background = init_done_q && !frame_valid_i && !frame_next_i &&
+      (entry_op_q == RCVY_OP_NONE);
 
   always_comb begin
     take_table  = 1'b0;
     take_sweep  = 1'b0;
-    entry_op    = OP_NONE;
+    entry_op    = RCVY_OP_NONE;
     entry_index = frame_index_i;
     if (frame_valid_i) begin
-      entry_op = OP_FRAME;
+      entry_op = RCVY_OP_FRAME;
     end else if (tbl_pending_q && background) begin
       take_table  = 1'b1;
-      entry_op    = OP_TABLE;
+      entry_op    = RCVY_OP_TABLE;
       entry_index = tbl_index_q;
     end else if (sweep_active_q && background) begin
       take_sweep  = 1'b1;
-      entry_op    = OP_SWEEP;
+      entry_op    = RCVY_OP_SWEEP;
       entry_index = sweep_index_q;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      entry_op_q <= OP_NONE;
+      entry_op_q <= RCVY_OP_NONE;
     end else begin
       entry_op_q <= entry_op;
     end
@@ -214,7 +206,7 @@ module mtn_frer_recovery
   rcvy_rec_t             state_wdata;
   rcvy_rec_t             state_rdata;
 
-  op_e                   r_op_q;
+  rcvy_op_e              r_op_q;
   logic [   INDEX_W-1:0] r_index_q;
   logic                  r_seq_valid_q;
   logic [          15:0] r_seq_q;
@@ -222,7 +214,7 @@ module mtn_frer_recovery
   logic                  r_counters_q;
   rcvy_rec_t             read_q;
 
-  op_e                   s1_op_q;
+  rcvy_op_e              s1_op_q;
   logic [   INDEX_W-1:0] s1_index_q;
   logic                  s1_seq_valid_q;
   logic [          15:0] s1_seq_q;
@@ -262,7 +254,7 @@ module mtn_frer_recovery
       .DEPTH(DEPTH)
   ) u_state (
       .clk_i  (clk_i),
-      .re_i   (entry_op != OP_NONE),
+      .re_i   (entry_op != RCVY_OP_NONE),
       .raddr_i(entry_index),
       .rdata_o(state_rdata),
       .we_i   (state_we),
@@ -272,14 +264,14 @@ module mtn_frer_recovery
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      r_op_q         <= OP_NONE;
+      r_op_q         <= RCVY_OP_NONE;
       r_index_q      <= '0;
       r_seq_valid_q  <= 1'b0;
       r_seq_q        <= '0;
       r_write_q      <= 1'b0;
       r_counters_q   <= 1'b0;
       read_q         <= '0;
-      s1_op_q        <= OP_NONE;
+      s1_op_q        <= RCVY_OP_NONE;
       s1_index_q     <= '0;
       s1_seq_valid_q <= 1'b0;
       s1_seq_q       <= '0;
@@ -310,7 +302,7 @@ module mtn_frer_recovery
       r_write_q      <= tbl_write_q;
       r_counters_q   <= tbl_counters_q;
       read_q         <= state_rdata;
-      w_held_q       <= (s1_op_q != OP_NONE);
+      w_held_q       <= (s1_op_q != RCVY_OP_NONE);
       w2_held_q      <= w_held_q;
       fwd_w2_q       <= w_held_q && (r_index_q == w_index_q);
       fwd_w3_q       <= w2_held_q && (r_index_q == w2_index_q);
@@ -341,7 +333,7 @@ module mtn_frer_recovery
   rcvy_rec_t           next;
   logic                changed;
   logic                pass;
-  increments_t         inc;
+  rcvy_increments_t    inc;
   logic                shifted;
   logic [31:0]         history_before;
   logic [ 4:0]         shift;
@@ -410,10 +402,10 @@ module mtn_frer_recovery
     elapsed  = current_elapsed;
     expired  = current.synced && (current.reset_ticks != '0) &&
         (elapsed >= TICK_W'(current.reset_ticks));
-    frame    = (s1_op_q == OP_FRAME) && frame_enable_i;
+    frame    = (s1_op_q == RCVY_OP_FRAME) && frame_enable_i;
 
     // reset timeout, checked again by every frame so that it never waits for the sweep
-    if ((frame || (s1_op_q == OP_SWEEP)) && expired) begin
+    if ((frame || (s1_op_q == RCVY_OP_SWEEP)) && expired) begin
       next.synced  = 1'b0;
       next.history = '0;
       changed      = 1'b1;
@@ -475,8 +467,8 @@ module mtn_frer_recovery
         (current_test_elapsed >= TICK_W'(current.latent_test_period));
     reset_due = (current.latent_reset_period != '0) &&
         (current_reset_elapsed >= TICK_W'(current.latent_reset_period));
-    latent_test = (s1_op_q == OP_SWEEP) && current.latent_enable && test_due;
-    if ((s1_op_q == OP_SWEEP) && current.latent_enable) begin
+    latent_test = (s1_op_q == RCVY_OP_SWEEP) && current.latent_enable && test_due;
+    if ((s1_op_q == RCVY_OP_SWEEP) && current.latent_enable) begin
       if (test_due) begin
         next.latent_test_tick = now_q;
         changed = 1'b1;
@@ -490,7 +482,7 @@ module mtn_frer_recovery
       end
     end
 
-    if ((s1_op_q == OP_TABLE) && s1_write_q && !s1_counters_q) begin
+    if ((s1_op_q == RCVY_OP_TABLE) && s1_write_q && !s1_counters_q) begin
       next    = configure(tbl_data_q[63:0], tbl_data_q[223:192], now_q);
       changed = 1'b1;
     end
@@ -563,203 +555,39 @@ module mtn_frer_recovery
   assign state_wdata = init_done_q ? w_rec_q : '0;
 
   // COUNTER LOOP
-  // Lost packets are the zeros shifted out of the history, counted from the
-  // history before and after the shift one stage after the update.
-  op_e                   p_op_q;
-  logic [   INDEX_W-1:0] p_index_q;
-  increments_t           p_inc_q;
-  logic                  p_shifted_q;
-  logic [          31:0] p_before_q;
-  logic [          31:0] p_after_q;
-  logic [           4:0] p_shift_q;
-  logic                  p_write_q;
-  logic                  p_counters_q;
-  logic [TBL_DATA_W-1:0] p_record_q;
+  logic [TBL_DATA_W-1:0] record_table;
 
-  op_e                   u_op_q;
-  logic [   INDEX_W-1:0] u_index_q;
-  increments_t           u_inc_q;
-  logic                  u_write_q;
-  logic                  u_counters_q;
-  rcvy_counters_t        counters_read_q;
+  assign record_table = pack_record(current);
 
-  op_e                   q_op_q;
-  logic [   INDEX_W-1:0] q_index_q;
-  increments_t           q_inc_q;
-  logic                  q_write_q;
-  logic                  q_counters_q;
-
-  logic                  cw_valid_q;
-  logic                  cw_held_q;
-  logic                  cw2_held_q;
-  logic [   INDEX_W-1:0] cw_index_q;
-  rcvy_counters_t        cw_counters_q;
-  logic [   INDEX_W-1:0] cw2_index_q;
-  rcvy_counters_t        cw2_counters_q;
-  rcvy_counters_t        cw3_counters_q;
-  logic                  fwd_cw2_q;
-  logic                  fwd_cw3_q;
-
-  rcvy_counters_t        counters_rdata;
-  logic                  counters_we;
-  logic [   INDEX_W-1:0] counters_waddr;
-  rcvy_counters_t        counters_wdata;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      p_op_q       <= OP_NONE;
-      p_index_q    <= '0;
-      p_inc_q      <= '0;
-      p_shifted_q  <= 1'b0;
-      p_before_q   <= '0;
-      p_after_q    <= '0;
-      p_shift_q    <= '0;
-      p_write_q    <= 1'b0;
-      p_counters_q <= 1'b0;
-      p_record_q   <= '0;
-    end else begin
-      p_op_q       <= s1_op_q;
-      p_index_q    <= s1_index_q;
-      p_inc_q      <= inc;
-      p_shifted_q  <= shifted;
-      p_before_q   <= history_before;
-      p_after_q    <= next.history;
-      p_shift_q    <= shift;
-      p_write_q    <= s1_write_q;
-      p_counters_q <= s1_counters_q;
-      if (s1_op_q == OP_TABLE) begin
-        p_record_q <= pack_record(current);
-      end
-    end
-  end
-
-  increments_t p_inc;
-
-  always_comb begin
-    logic [5:0] ones_before;
-    logic [5:0] ones_after;
-    ones_before = '0;
-    ones_after  = '0;
-    for (int unsigned b = 0; b < 32; b++) begin
-      ones_before = ones_before + 6'(p_before_q[b]);
-      ones_after  = ones_after + 6'(p_after_q[b]);
-    end
-    p_inc = p_inc_q;
-    // the new bit 0 is not a survivor of the shift
-    if (p_shifted_q) begin
-      p_inc[RCVY_LOST] = 6'(p_shift_q) - ones_before + ones_after - 6'd1;
-    end
-  end
-
-  mtn_ram_1r1w #(
-      .WIDTH($bits(rcvy_counters_t)),
+  mtn_frer_counters #(
       .DEPTH(DEPTH)
   ) u_counters (
-      .clk_i  (clk_i),
-      .re_i   (p_op_q != OP_NONE),
-      .raddr_i(p_index_q),
-      .rdata_o(counters_rdata),
-      .we_i   (counters_we),
-      .waddr_i(counters_waddr),
-      .wdata_i(counters_wdata)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .init_done_i     (init_done_q),
+      .init_index_i    (init_index_q[INDEX_W-1:0]),
+      .op_i            (s1_op_q),
+      .index_i         (s1_index_q),
+      .inc_i           (inc),
+      .shifted_i       (shifted),
+      .history_before_i(history_before),
+      .history_after_i (next.history),
+      .shift_i         (shift),
+      .write_i         (s1_write_q),
+      .counters_i      (s1_counters_q),
+      .record_i        (record_table),
+      .tbl_data_i      (tbl_data_q),
+      .tbl_done_o      (tbl_done_o),
+      .tbl_data_o      (tbl_data_o)
   );
-
-  // The counters are read at stage p, registered at stage u and updated at
-  // stage q, with the same forwarding as the state loop.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      u_op_q          <= OP_NONE;
-      u_index_q       <= '0;
-      u_inc_q         <= '0;
-      u_write_q       <= 1'b0;
-      u_counters_q    <= 1'b0;
-      counters_read_q <= '0;
-      q_op_q          <= OP_NONE;
-      q_index_q       <= '0;
-      q_inc_q         <= '0;
-      q_write_q       <= 1'b0;
-      q_counters_q    <= 1'b0;
-      cw_held_q       <= 1'b0;
-      cw2_held_q      <= 1'b0;
-      fwd_cw2_q       <= 1'b0;
-      fwd_cw3_q       <= 1'b0;
-    end else begin
-      u_op_q          <= p_op_q;
-      u_index_q       <= p_index_q;
-      u_inc_q         <= p_inc;
-      u_write_q       <= p_write_q;
-      u_counters_q    <= p_counters_q;
-      counters_read_q <= counters_rdata;
-      q_op_q          <= u_op_q;
-      q_index_q       <= u_index_q;
-      q_inc_q         <= u_inc_q;
-      q_write_q       <= u_write_q;
-      q_counters_q    <= u_counters_q;
-      cw_held_q       <= (q_op_q != OP_NONE);
-      cw2_held_q      <= cw_held_q;
-      fwd_cw2_q       <= cw_held_q && (u_index_q == cw_index_q);
-      fwd_cw3_q       <= cw2_held_q && (u_index_q == cw2_index_q);
-    end
-  end
-
-  rcvy_counters_t counters_now;
-  rcvy_counters_t counters_next;
-  logic           counters_changed;
-
-  always_comb begin
-    if (fwd_cw2_q) begin
-      counters_now = cw2_counters_q;
-    end else if (fwd_cw3_q) begin
-      counters_now = cw3_counters_q;
-    end else begin
-      counters_now = counters_read_q;
-    end
-    counters_changed = (q_inc_q != '0);
-    for (int unsigned c = 0; c < RCVY_COUNTERS; c++) begin
-      counters_next[c] = counters_now[c] + 32'(q_inc_q[c]);
-    end
-    if ((q_op_q == OP_TABLE) && q_write_q && q_counters_q) begin
-      counters_next    = tbl_data_q;
-      counters_changed = 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cw_valid_q     <= 1'b0;
-      cw_index_q     <= '0;
-      cw_counters_q  <= '0;
-      cw2_index_q    <= '0;
-      cw2_counters_q <= '0;
-      cw3_counters_q <= '0;
-      tbl_done_o     <= 1'b0;
-      tbl_data_o     <= '0;
-    end else begin
-      cw_valid_q     <= counters_changed;
-      cw_index_q     <= q_index_q;
-      cw_counters_q  <= counters_next;
-      cw2_index_q    <= cw_index_q;
-      cw2_counters_q <= cw_counters_q;
-      cw3_counters_q <= cw2_counters_q;
-      tbl_done_o     <= (q_op_q == OP_TABLE);
-      if (q_op_q == OP_TABLE) begin
-        tbl_data_o <= q_counters_q ? TBL_DATA_W'(counters_now) : p_record_q;
-      end
-    end
-  end
-
-  assign counters_we    = !init_done_q || cw_valid_q;
-  assign counters_waddr = init_done_q ? cw_index_q : init_index_q[INDEX_W-1:0];
-  assign counters_wdata = init_done_q ? cw_counters_q : '0;
 
   // ASSERTIONS
   `MTN_ASSERT_NEVER(FrameBeforeInit, frame_valid_i && !init_done_q, clk_i, rst_ni)
-  `MTN_ASSERT_NEVER(OperationsTooClose, (entry_op != OP_NONE) && (entry_op_q != OP_NONE), clk_i,
-                    rst_ni)
+  `MTN_ASSERT_NEVER(OperationsTooClose,
+                    (entry_op != RCVY_OP_NONE) && (entry_op_q != RCVY_OP_NONE), clk_i, rst_ni)
   `MTN_ASSERT(FrameAnnounced, frame_valid_i |-> $past(frame_next_i), clk_i, rst_ni)
   `MTN_ASSERT_NEVER(TableWhileBusy, tbl_valid_i && tbl_pending_q, clk_i, rst_ni)
   `MTN_ASSERT_NEVER(StateWriteDuringInit, w_valid_q && !init_done_q, clk_i, rst_ni)
-  `MTN_ASSERT_NEVER(LostOverHistory, q_inc_q[RCVY_LOST] > 6'd31, clk_i, rst_ni)
   `MTN_COVER(BackToBackFrames, frame_valid_i ##2 frame_valid_i && (frame_index_i == $past(
              frame_index_i, 2)), clk_i, rst_ni)
 

@@ -170,5 +170,14 @@ package mtn_store_pkg;
   } rcvy_rec_t;
 
   typedef logic [RCVY_COUNTERS-1:0][31:0] rcvy_counters_t;
+  typedef logic [RCVY_COUNTERS-1:0][5:0] rcvy_increments_t;
+
+  // Operation in the recovery pipelines
+  typedef enum logic [1:0] {
+    RCVY_OP_NONE  = 2'd0,
+    RCVY_OP_FRAME = 2'd1,
+    RCVY_OP_SWEEP = 2'd2,
+    RCVY_OP_TABLE = 2'd3
+  } rcvy_op_e;
 
 endpackage

@@ -16,7 +16,7 @@ reach: smtbmc yices
 # both stores stand in one design. Its file list is the store's own with the
 # copy in place of mtn_store.sv.
 [script]
-read_slang -DSYNTHESIS --allow-use-before-declare -I rtl/include --top mtn_store -G N_LINE_PORTS=1 -G N_CELLS=8 -G N_QENTRIES=8 -G N_STREAMS=8 -G N_STREAM_GATES=2 -G N_METERS=2 rtl/pkg/mtn_pkg.sv -F rtl/common/common.f -F rtl/egr/egr.f rtl/buf/mtn_store_pkg.sv rtl/buf/mtn_psfp_pkg.sv rtl/buf/mtn_rx_lane.sv rtl/buf/mtn_slot_arbiter.sv rtl/buf/mtn_write_side.sv rtl/buf/mtn_cell_buffer.sv rtl/buf/mtn_buffer_mgr.sv rtl/buf/mtn_frame_table.sv rtl/buf/mtn_admission.sv rtl/buf/mtn_psfp_meter.sv rtl/buf/mtn_psfp_gates.sv rtl/buf/mtn_psfp.sv rtl/buf/mtn_frer_recovery.sv rtl/buf/mtn_frer_regs.sv rtl/buf/mtn_frer.sv rtl/buf/mtn_commit_admit.sv rtl/buf/mtn_commit.sv rtl/buf/mtn_store_regs.sv mutant_store.sv
+read_slang -DSYNTHESIS --allow-use-before-declare -I rtl/include --top mtn_store -G N_LINE_PORTS=1 -G N_CELLS=8 -G N_QENTRIES=8 -G N_STREAMS=8 -G N_STREAM_GATES=2 -G N_METERS=2 rtl/pkg/mtn_pkg.sv -F rtl/common/common.f -F rtl/egr/egr.f rtl/buf/mtn_store_pkg.sv rtl/buf/mtn_psfp_pkg.sv rtl/buf/mtn_rx_lane.sv rtl/buf/mtn_slot_arbiter.sv rtl/buf/mtn_write_side.sv rtl/buf/mtn_cell_buffer.sv rtl/buf/mtn_buffer_mgr.sv rtl/buf/mtn_frame_table.sv rtl/buf/mtn_admission.sv rtl/buf/mtn_psfp_meter.sv rtl/buf/mtn_psfp_gates.sv rtl/buf/mtn_psfp.sv rtl/buf/mtn_frer_counters.sv rtl/buf/mtn_frer_recovery.sv rtl/buf/mtn_frer_regs.sv rtl/buf/mtn_frer.sv rtl/buf/mtn_commit_admit.sv rtl/buf/mtn_commit.sv rtl/buf/mtn_store_regs.sv mutant_store.sv
 hierarchy -top mtn_store
 flatten
 rename mtn_store mtn_store_m50
