@@ -97,11 +97,6 @@ and says nothing beyond it.
      - eqy, SAT per partition
      - equivalence, proved
      - 130 s
-   * - ``equivalent_M44``
-     - ``mtn_frer_recovery``, 1,024 records
-     - eqy, SAT and ABC ``pdr`` per partition
-     - equivalence, proved
-     - 544 s
    * - ``equivalent_M84``
      - ``mtn_switch_core``, one port of each kind, the bridge's table sizes
      - eqy, SAT per partition
@@ -125,8 +120,10 @@ time of M62, added to the table later, from a run of that proof alone with
 one eqy job. The miter of M50, also added later, gave no answer within its 15
 minutes (see ``doc/known_issues.rst``), so ``make formal`` fails while it is
 listed. With four
-jobs the M44 proof is the longest path. A run with four jobs has not been
-measured.
+jobs the M44 proof was the longest path. A run with four jobs has not been
+measured. M44 has since left the mutant table, because the counter loop of
+sequence recovery moved to a file of its own (``mtn_frer_counters``), and
+its proof is no longer run.
 
 Single-clock FIFO
 -----------------
