@@ -107,6 +107,11 @@ and says nothing beyond it.
      - eqy, SAT on one partition
      - equivalence, proved
      - 77 s
+   * - ``equivalent_M90``
+     - ``mtn_frer_counters``, 1,024 records
+     - eqy, SAT per partition
+     - equivalence, proved
+     - 149 s
 
 Each bounded run has a cover run at the same size and depth, which shows
 what the depth reaches (see below). The times above are from one run of
@@ -123,7 +128,8 @@ listed. With four
 jobs the M44 proof was the longest path. A run with four jobs has not been
 measured. M44 has since left the mutant table, because the counter loop of
 sequence recovery moved to a file of its own (``mtn_frer_counters``), and
-its proof is no longer run.
+its proof is no longer run. The time of M90, drawn over that file, is from a
+run of its proof alone with two eqy jobs.
 
 Single-clock FIFO
 -----------------
