@@ -103,10 +103,11 @@ and says nothing beyond it.
      - equivalence, proved
      - 152 s
    * - ``equivalent_M62``
-     - ``mtn_tx_tracker``, one line port
+     - ``mtn_tx_tracker``, one line port, returned-copy stores and overrun
+       counters as boxes
      - eqy, SAT on one partition
      - equivalence, proved
-     - 77 s
+     - 58 s
    * - ``equivalent_M90``
      - ``mtn_frer_counters``, 1,024 records
      - eqy, SAT per partition
