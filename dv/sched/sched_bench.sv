@@ -281,10 +281,14 @@ module sched_bench #(
   // the DUT took at the edge before. A change may land one cycle either side.
   gate_status_t [N_LINE-1:0] observed;
 
+  gate_runs_t [N_LINE-1:0] observed_runs;
+
   if (EXTERNAL) begin : g_observe_external
     assign observed = gate_status;
+    assign observed_runs = '0;
   end else begin : g_observe_gates
     assign observed = dut.g_gates.u_gates.gate_status_o;
+    assign observed_runs = dut.g_gates.u_gates.gate_runs_o;
   end
 
   logic [N_LINE-1:0][NUM_CLASSES-1:0] model_previous;
@@ -557,6 +561,7 @@ module sched_bench #(
           check_hold(p);
           if (cycle % 16 == p) check_remain(p);
         end
+        if (!EXTERNAL && cycle % 64 == 40) check_runs();
       end
 
       // time of the next cycle
@@ -1295,7 +1300,7 @@ module sched_bench #(
         NAME, gate_changes_seen, worst_gate_error, after_step_offsets);
     foreach (gate_offsets[k])
       $display("%s: gate changes %0d cycles from the model: %0d", NAME, k, gate_offsets[k]);
-    $display("%s: %0d hold samples checked", NAME, hold_samples);
+    $display("%s: %0d hold samples checked, %0d run figure checks", NAME, hold_samples, run_checks);
     $display("%s: %0d remain checks, %0d more than 1 us below the next close", NAME, remain_checks,
              conservative_remain);
   endtask

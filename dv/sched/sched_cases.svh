@@ -591,49 +591,46 @@
     end
   endfunction
 
-  if (!EXTERNAL) begin : g_runs
-    gate_runs_t [N_LINE-1:0] runs;
-    assign runs = dut.g_gates.u_gates.gate_runs_o;
-
-    always @(negedge clk) begin
-      if (rst_n && checks_on && cycle % 64 == 40) begin
-        for (int p = 0; p < N_LINE; p++) begin
-          bit settled;
-          settled = windows_settled(p, EXACT_CYCLES) && !step_pending && gates[p].enabled &&
-              gates[p].changes == window_changes[p] && gates[p].pending == window_pending[p] &&
-              cycle > change_write_cycle[p] + REFUSAL_CYCLES &&
-              (cycle > last_request_cycle[p] + WALK_CYCLES || !gates[p].pending) &&
-              cycle > last_request_cycle[p] + SETTLE_CYCLES;
-          if (!settled) continue;
-          if (!window_valid[p]) refresh_windows(p);
-          run_checks++;
-          if (runs[p].windows_known != gates[p].running) begin
-            run_failures++;
-            fail($sformatf("port %0d: windows_known %0b at %0d, running %0b pending %0b", p,
-                           runs[p].windows_known, master_ns, gates[p].running, gates[p].pending));
-          end
-          if (!runs[p].windows_known) continue;
-          for (int c = 0; c < NUM_CLASSES; c++) begin
-            longint window;
-            longint free_window;
-            window = expected_figure(p, c, 0);
-            free_window = expected_figure(p, c, 1);
-            if (longint'(runs[p].window[c]) != window ||
-                longint'(runs[p].free_window[c]) != free_window) begin
-              run_failures++;
-              if (run_failures <= 20)
-                fail($sformatf(
-                     "port %0d class %0d: window %0d free window %0d at %0d, model %0d and %0d",
-                     p, c, runs[p].window[c], runs[p].free_window[c], master_ns, window,
-                     free_window));
-              if (run_failures == 1) dump_model(p);
-            end
-          end
-          check_hold_remain(p, runs[p]);
+  // Called from the cycle's checks, before the model moves on to the next
+  // cycle, so that the figures of the cycle meet the model at the same time
+  function automatic void check_runs();
+    for (int p = 0; p < N_LINE; p++) begin
+      bit settled;
+      gate_runs_t figures;
+      figures = observed_runs[p];
+      settled = windows_settled(p, EXACT_CYCLES) && !step_pending && gates[p].enabled &&
+          gates[p].changes == window_changes[p] && gates[p].pending == window_pending[p] &&
+          cycle > change_write_cycle[p] + REFUSAL_CYCLES &&
+          (cycle > last_request_cycle[p] + WALK_CYCLES || !gates[p].pending) &&
+          cycle > last_request_cycle[p] + SETTLE_CYCLES;
+      if (!settled) continue;
+      if (!window_valid[p]) refresh_windows(p);
+      run_checks++;
+      if (figures.windows_known != gates[p].running) begin
+        run_failures++;
+        fail($sformatf("port %0d: windows_known %0b at %0d, running %0b pending %0b", p,
+                       figures.windows_known, master_ns, gates[p].running, gates[p].pending));
+      end
+      if (!figures.windows_known) continue;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        longint window;
+        longint free_window;
+        window = expected_figure(p, c, 0);
+        free_window = expected_figure(p, c, 1);
+        if (longint'(figures.window[c]) != window ||
+            longint'(figures.free_window[c]) != free_window) begin
+          run_failures++;
+          if (run_failures <= 20)
+            fail($sformatf(
+                 "port %0d class %0d: window %0d free window %0d at %0d, model %0d and %0d",
+                 p, c, figures.window[c], figures.free_window[c], master_ns, window,
+                 free_window));
+          if (run_failures == 1) dump_model(p);
         end
       end
+      check_hold_remain(p, figures);
     end
-  end
+  endfunction
 
   // How far the next hold rise can be: within two cycles of the list that
   // holds, none without a hold entry
