@@ -81,7 +81,8 @@ module sched_bench #(
   end
 
   // Steps the master time by offset ns at a lead after now.
-  task automatic step_time(longint offset);
+  // With to_time set, offset is the time that the step lands on.
+  task automatic step_time(longint offset, bit to_time = 1'b0);
     bit settled;
     while (step_pending) @(posedge clk);
     // a step pending while a change is prepared cancels the change
@@ -91,7 +92,7 @@ module sched_bench #(
       if (!settled) @(posedge clk);
     end while (!settled);
     step_at = master_ns + STEP_LEAD;
-    step_offset = offset;
+    step_offset = to_time ? offset - step_at : offset;
     step_pending = 1'b1;
     step_window = 1'b1;
     step_command_cycle = cycle;
@@ -243,6 +244,7 @@ module sched_bench #(
   // Time until class c of port p may close, as the scheduler must see it
   function automatic longint remain_limit(int p, int c);
     longint limit;
+    if (!gates[p].enabled) return NEVER;
     if (!gates[p].gates[c]) return 0;
     if (cache_dirty[p]) begin
       for (int k = 0; k < NUM_CLASSES; k++) begin
@@ -560,6 +562,7 @@ module sched_bench #(
           check_gates(p);
           check_hold(p);
           if (cycle % 16 == p) check_remain(p);
+          if (dense_hold[p]) check_hold_exact(p);
         end
         if (!EXTERNAL && cycle % 64 == 40) check_runs();
       end
@@ -691,6 +694,10 @@ module sched_bench #(
     info.returned_ns = -NEVER;
     info.start_ns = 0;
     info.end_ns = 0;
+    info.force_late = 0;
+    info.fragments = 0;
+    info.offered_cycle = cycle;
+    info.dropped_cycle = -1;
     copies[id] = info;
     order[port][tclass].push_back(id);
     outstanding++;
@@ -742,6 +749,7 @@ module sched_bench #(
         if (sev.reason == DROP_TOO_LONG) begin
           too_long_count++;
           too_long_of[copies[id].port]++;
+          copies[id].dropped_cycle = cycle;
           judge_drop(id);
         end else begin
           fail($sformatf("copy %0d: drop reason %s", id, sev.reason.name()));
@@ -1010,6 +1018,11 @@ module sched_bench #(
   endtask
 
   task automatic random_run();
+    // +rules_only runs the directed cases alone
+    if ($test$plusargs("rules_only")) begin
+      rule_cases();
+      return;
+    end
     for (int p = 0; p < N_LINE; p++) begin
       traffic[p] = '1;
       set_lanes(p, (p % 2 == 0) ? 8'h0f : 8'h00);
@@ -1044,6 +1057,7 @@ module sched_bench #(
       endcase
     end
     drain_open(1_000_000);
+    rule_cases();
   endtask
 
   // DIRECTED LISTS
@@ -1221,6 +1235,7 @@ module sched_bench #(
   endtask
 
   `include "sched_cases.svh"
+  `include "sched_rules.svh"
 
   // REPORT
   int unsigned irq_count = 0;
@@ -1317,6 +1332,7 @@ module sched_bench #(
       late_returns_of[p] = 0;
       too_long_of[p] = 0;
       frag_k[p] = 0;
+      pause_until[p] = 0;
       service_exact[p] = 1'b0;
       windows_changed[p] = 0;
       window_valid[p] = 1'b0;

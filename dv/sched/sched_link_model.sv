@@ -134,7 +134,10 @@ module sched_link_model #(
         copies[id].returned_ns < chain_start[copies[id].tclass];
     forced = !late && copies[id].latest.valid &&
         (chained || ($urandom_range(0, 99) < force_late_percent_i));
-    if (forced && !chained) begin
+    if (!late && copies[id].force_late != 0) begin
+      copies[id].force_late--;
+      forced = 1'b1;
+    end else if (forced && !chained) begin
       forced_latest[copies[id].tclass] = copies[id].latest_ns;
       chain_start[copies[id].tclass]   = master_ns;
     end
@@ -206,6 +209,7 @@ module sched_link_model #(
            ));
     copies[id].state = COPY_WIRE;
     copies[id].start_ns = master_ns;
+    copies[id].fragments = 1;
     sfd_stamp[l] = '{epoch: epoch, sec: 16'(sfd_ns / NS_PER_S), ns: 30'(sfd_ns % NS_PER_S)};
     busy[l] = 1'b1;
     bytes_sent[l] = 0.0;
@@ -273,6 +277,14 @@ module sched_link_model #(
     busy[l] = 1'b0;
   endfunction
 
+  // Latest start of a copy selected with remain all ones, after its selection
+  function automatic longint saturated_latest(int unsigned id, int l);
+    longint slack;
+    slack = longint'((1 << GATE_REMAIN_W) - 1) + ((byte_ns[PORT] > 1.0) ? 96 : 9) -
+        bytes_ns(PORT, need_bytes(PORT, copies[id].wire_length, l == 1, preempt_active_i)) - 8;
+    return (slack < 0) ? 0 : slack;
+  endfunction
+
   // Lane words: copy ids and latest start values
   always @(posedge clk_i) begin
     if (rst_ni) begin
@@ -330,6 +342,17 @@ module sched_link_model #(
               fail($sformatf("copy %0d: side bits above the latest start", id));
             copies[id].latest = latest;
             copies[id].latest_ns = latest.valid ? latest_to_ns(latest) : NEVER;
+            // every copy on a port with gates carries a latest start, at
+            // most the saturated bound after its selection
+            if (gates[PORT].enabled && !latest.valid)
+              fail($sformatf("port %0d copy %0d class %0d: no latest start", PORT, id,
+                             copies[id].tclass));
+            if (latest.valid && latest.epoch == epoch && !step_window &&
+                !(l == 1 && preempt_toggled[PORT]) &&
+                copies[id].latest_ns > master_ns + saturated_latest(id, l))
+              fail($sformatf(
+                   "port %0d copy %0d class %0d: latest start %0d more than the saturated bound after %0d",
+                   PORT, id, copies[id].tclass, copies[id].latest_ns, master_ns));
             // A copy selected while a change is pending takes the list in force
             // at its start. Copies selected before a step and read after it,
             // behind a hold, carry the old epoch and are late at the MAC, and
@@ -415,7 +438,9 @@ module sched_link_model #(
       // wire
       case (line_state)
         WIRE_IDLE: begin
-          if (!busy[0] && !discarding[0] && visible_head(0)) begin
+          if (master_ns < pause_until[PORT]) begin
+            // a received pause holds back every start
+          end else if (!busy[0] && !discarding[0] && visible_head(0)) begin
             if (start_copy(0)) begin
               line_state = WIRE_EXPRESS;
               bytes_sent[0] = -real'(PREAMBLE);
@@ -425,6 +450,7 @@ module sched_link_model #(
             line_state = WIRE_FRAGMENT;
             fragment_sent = -real'(PREAMBLE);
             fragments++;
+            copies[current[1]].fragments = fragments;
           end else if (!busy[1] && !discarding[1] && visible_head(1) && !hold) begin
             if (start_copy(1)) begin
               line_state = WIRE_FRAGMENT;

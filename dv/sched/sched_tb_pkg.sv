@@ -36,6 +36,7 @@ package sched_tb_pkg;
   longint hold_advance[MAX_LINE];
   longint hold_quiet_until[MAX_LINE];  // no hold samples until this cycle
   int unsigned frag_k[MAX_LINE];  // addFragSize of ADMIT and of the link model
+  longint pause_until[MAX_LINE];  // the MAC starts nothing before this time, as under a pause
 
   // Speed of each port: wire byte time in ns
   real byte_ns[MAX_LINE];
@@ -59,6 +60,7 @@ package sched_tb_pkg;
     copy_state_e   state;
     int unsigned   late_returns;
     int unsigned   forced_late;
+    int unsigned   force_late;    // picks that the MAC is to return late whatever the time
     bit            preempt_mode;  // preemption was active when its first word came
     bit            behind;        // an earlier copy of its queue was in flight then
     longint        enqueued_ns;
@@ -68,6 +70,9 @@ package sched_tb_pkg;
     longint        returned_ns;   // last late return
     longint        start_ns;      // picked for the wire
     longint        end_ns;
+    int unsigned   fragments;     // fragments it was sent in
+    longint        offered_cycle;
+    longint        dropped_cycle;  // cycle of its too-long drop event
   } copy_info_t;
 
   copy_info_t copies[int unsigned];

@@ -1,0 +1,515 @@
+  // DIRECTED CASES OF THE GATE AND ADMISSION RULES
+  // Each case runs on a quiet port after the random run and reports its own
+  // result, counting every error raised while it runs.
+  localparam longint FLAG_CYCLES = 5;  // admission flag of a copy enqueued to an empty queue
+  localparam longint NEXT_FLAG_CYCLES = 7;  // flag of the copy behind a dequeued one
+  // The drop and its event take a few register stages for which the
+  // egress section gives no figure, and a tx record takes two cycles to
+  // reach the scheduler
+  localparam longint DROP_EVENT_CYCLES = 4;
+  localparam longint RECORD_CYCLES = 3;
+  localparam longint BUILD_MIN_CYCLES = 256;  // a walk writes one row per cycle
+  localparam longint BUILD_MAX_CYCLES = 2 * 256 + 16 + 2;
+
+  int unsigned case_errors;
+  string case_results[$];
+  bit dense_hold[MAX_LINE];  // hold_remain checked in every cycle
+  int unsigned dense_checks = 0;
+  int unsigned dense_failures = 0;
+
+  task automatic case_begin(string name);
+    case_errors = errors;
+    $display("%s: case %s from %0d ns", NAME, name, master_ns);
+  endtask
+
+  task automatic case_end(string name);
+    string result;
+    if (errors == case_errors) result = $sformatf("%s passed", name);
+    else result = $sformatf("%s failed with %0d errors", name, errors - case_errors);
+    case_results.push_back(result);
+    $display("%s: case %s", NAME, result);
+  endtask
+
+  task automatic wait_until(longint t);
+    while (master_ns < t) @(posedge clk);
+  endtask
+
+  // Waits until the copy's first word reaches its lane
+  task automatic wait_lane(int unsigned id, longint limit_ns);
+    longint finish;
+    finish = master_ns + limit_ns;
+    while (copies[id].state == COPY_QUEUED && master_ns < finish) @(posedge clk);
+    if (copies[id].state == COPY_QUEUED)
+      fail($sformatf("copy %0d of class %0d never selected", id, copies[id].tclass));
+  endtask
+
+  task automatic wait_done(int unsigned id, longint limit_ns);
+    longint finish;
+    finish = master_ns + limit_ns;
+    while (copies[id].state != COPY_DONE && master_ns < finish) @(posedge clk);
+  endtask
+
+  // A list that starts 10 us from now, and the wait for it
+  task automatic start_list(int unsigned port, gate_config_t list);
+    list.base = master_ns + 10_000;
+    program_list(port, list, 1'b1);
+    while (gates[port].pending) @(posedge clk);
+    wait_ns(2_000);
+  endtask
+
+  task automatic quiet_ports();
+    source_on = 1'b0;
+    traffic = '0;
+    force_late_percent = 0;
+    wait_drained(2_000_000);
+    min_length = 60;
+    max_length = 1518;
+    backlog = 2;
+    for (int p = 0; p < N_LINE; p++) begin
+      pause_until[p] = 0;
+      preempt_toggled[p] = 1'b0;
+      service_exact[p] = 1'b0;
+    end
+  endtask
+
+  task automatic read_counter(logic [15:0] base, int unsigned port, output longint value);
+    logic [31:0] data;
+    egress_read(base + 16'(4 * port), data);
+    value = longint'(data);
+  endtask
+
+  // SATURATED LATEST START
+  // Class 1 is open for 30 ms, so its close lies past the range of remain
+  // when a preemptable copy of it is selected behind express load. A step
+  // then brings the close 60 us near while the copy waits in its lane, and
+  // later a step goes back 5 ms with another copy waiting. Latest start,
+  // egress section: every copy carries a latest start, the saturated bound
+  // when remain is all ones, and a copy that a step finds waiting is late.
+  function automatic longint saturated_slack(int unsigned port, int unsigned id);
+    return longint'((1 << GATE_REMAIN_W) - 1) + ((byte_ns[port] > 1.0) ? 96 : 9) -
+        bytes_ns(port, need_bytes(port, copies[id].wire_length, copies[id].preempt,
+                                  preempt_active[port])) - 8;
+  endfunction
+
+  task automatic check_saturated(int unsigned id);
+    longint highest;
+    longint lowest;
+    if (!copies[id].latest.valid) begin
+      fail($sformatf("copy %0d of class %0d, its close past the range of remain: no latest start",
+                     id, copies[id].tclass));
+      return;
+    end
+    // selected at most a preemptable path bound before its first word
+    highest = copies[id].lane_ns + saturated_slack(copies[id].port, id);
+    lowest = highest - path_ns(copies[id].port, 1'b1) - 200;
+    if (copies[id].latest_ns < lowest || copies[id].latest_ns > highest)
+      fail($sformatf("copy %0d: latest start %0d, saturated bound between %0d and %0d", id,
+                     copies[id].latest_ns, lowest, highest));
+  endtask
+
+  task automatic case_saturated();
+    gate_config_t list;
+    longint close_at;
+    int unsigned first;
+    int unsigned second;
+    case_begin("saturated latest start");
+    set_lanes(0, 8'h02);
+    preempt_active[0] = 1'b1;
+    list = empty_list(0);
+    add_entry(list, 8'h22, 30_000_000);
+    add_entry(list, 8'h20, 200_000);
+    close_cycle(list);
+    start_list(0, list);
+    close_at = gates[0].cycle_start + 30_000_000;
+
+    // express load of class 5 keeps the preemptable lane off the wire
+    min_length = 1400;
+    backlog = 3;
+    traffic[0] = 8'h20;
+    source_on = 1'b1;
+    wait_ns(30_000);
+    first = offer(0, 1, 1518);
+    wait_lane(first, 50_000);
+    check_saturated(first);
+    wait_ns(5_000);
+    step_time(close_at - 60_000, 1'b1);
+    wait_until(close_at + 30_000);
+    traffic[0] = '0;
+    wait_until(close_at + 260_000);
+    if (copies[first].state != COPY_DONE)
+      fail($sformatf("copy %0d not sent after class 1 opened again", first));
+    else if (copies[first].start_ns >= close_at && copies[first].start_ns < close_at + 200_000)
+      fail($sformatf("copy %0d of class 1 starts at %0d, in the closed time from %0d to %0d", first,
+                     copies[first].start_ns, close_at, close_at + 200_000));
+    if (copies[first].late_returns == 0)
+      fail($sformatf("copy %0d waited across a step and was not returned late", first));
+
+    // step back with a copy waiting on its saturated bound
+    traffic[0] = 8'h20;
+    wait_ns(30_000);
+    second = offer(0, 1, 1518);
+    wait_lane(second, 50_000);
+    check_saturated(second);
+    wait_ns(5_000);
+    step_time(-5_000_000);
+    wait_ns(30_000);
+    traffic[0] = '0;
+    wait_done(second, 300_000);
+    if (copies[second].state != COPY_DONE) fail($sformatf("copy %0d not sent", second));
+    if (copies[second].late_returns == 0)
+      fail($sformatf("copy %0d waited across a step back and was not returned late", second));
+    quiet_ports();
+    case_end("saturated latest start");
+  endtask
+
+  // HOLD_REMAIN
+  // Every cycle over two gate cycles with a hold entry and its release, and
+  // then with a change pending whose Tc comes before the next hold.
+  // Scheduled gates section: hold_remain is R - HOLD_ADVANCE - 6 - t,
+  // bounded by Tc less the same while a change is pending, and 0 only from
+  // the cycle in which hold may first rise.
+  function automatic void check_hold_exact(int p);
+    longint rise;
+    longint expected;
+    longint reported;
+    gate_runs_t figures;
+    figures = observed_runs[p];
+    if (step_pending || step_window || cycle <= step_cycle + EXACT_CYCLES ||
+        recent_change(EXACT_CYCLES) || cycle < hold_quiet_until[p] ||
+        (gates[p].pending && cycle < last_request_cycle[p] + REFUSAL_CYCLES))
+      return;
+    rise = next_hold_rise(p, hold_horizon(p));
+    expected = (rise == NEVER) ? NEVER : rise - hold_advance[p] - HOLD_EARLY - master_ns;
+    if (gates[p].pending && (expected == NEVER ||
+                             gates[p].change_time - hold_advance[p] - HOLD_EARLY - master_ns <
+                             expected))
+      expected = gates[p].change_time - hold_advance[p] - HOLD_EARLY - master_ns;
+    if (expected == NEVER) return;
+    if (expected < 0) expected = 0;
+    if (expected > longint'(1 << GATE_REMAIN_W) - 1) expected = longint'(1 << GATE_REMAIN_W) - 1;
+    dense_checks++;
+    reported = figures.hold_limited ? longint'(figures.hold_remain) : NEVER;
+    // the time of the cycle has a fraction, so the value may be 1 ns lower
+    if (reported > expected || reported + 1 < expected) begin
+      dense_failures++;
+      if (dense_failures <= 10)
+        fail($sformatf("port %0d: hold_remain %0d (limited %0b) at %0d, expected %0d%s", p,
+                       figures.hold_remain, figures.hold_limited, master_ns, expected,
+                       gates[p].pending ? " with a change pending" : ""));
+    end
+  endfunction
+
+  task automatic case_hold_remain();
+    gate_config_t list;
+    gate_config_t next;
+    longint start;
+    case_begin("hold_remain");
+    set_lanes(0, 8'h00);
+    set_hold_advance(0, 300);
+    list = empty_list(0);
+    add_entry(list, 8'hff, 60_000);
+    add_entry(list, 8'hff, 30_000, GATE_OP_HOLD);
+    add_entry(list, 8'hff, 10_000, GATE_OP_RELEASE);
+    close_cycle(list);
+    start_list(0, list);
+    dense_hold[0] = 1'b1;
+    start = gates[0].cycle_start + 100_000;
+    wait_until(start + 62_000);
+
+    // Tc lies 20 us before the next hold of the running list
+    next = empty_list(0);
+    add_entry(next, 8'hff, 5_000);
+    add_entry(next, 8'hff, 5_000, GATE_OP_HOLD);
+    add_entry(next, 8'hff, 10_000, GATE_OP_RELEASE);
+    close_cycle(next);
+    next.base = start + 140_000;
+    program_list(0, next, 1'b1);
+    while (gates[0].pending) @(posedge clk);
+    wait_ns(60_000);
+    dense_hold[0] = 1'b0;
+    if (dense_checks < 1000) fail($sformatf("only %0d hold_remain samples checked", dense_checks));
+    $display("%s: %0d hold_remain samples checked in every cycle", NAME, dense_checks);
+    set_hold_advance(0, 0);
+    case_end("hold_remain");
+  endtask
+
+  // COPIES TOO LONG FOR EVERY WINDOW
+  // Express and preemptable copies that fit no window, enqueued to empty
+  // queues of an idle port, a second one behind the first, and a copy that a
+  // pause makes late across Tc into a list where it fits no window. Copies
+  // too long for their window, egress section: dropped as soon as the
+  // admission flag is current, also from the front of the returned copies.
+  task automatic expect_drop(int unsigned id, longint from_cycle, longint limit, string what);
+    longint finish;
+    finish = cycle + limit + 2_000;
+    while (copies[id].dropped_cycle < 0 && copies[id].state != COPY_DONE && cycle < finish)
+      @(posedge clk);
+    if (copies[id].dropped_cycle < 0)
+      fail($sformatf("%s: copy %0d not dropped (%s)", what, id, copies[id].state.name()));
+    else if (copies[id].dropped_cycle - from_cycle > limit)
+      fail($sformatf("%s: copy %0d dropped %0d cycles on, within %0d expected", what, id,
+                     copies[id].dropped_cycle - from_cycle, limit));
+    else
+      $display("%s: %s, copy %0d dropped %0d cycles on", NAME, what, id,
+               copies[id].dropped_cycle - from_cycle);
+  endtask
+
+  task automatic case_too_long();
+    gate_config_t list;
+    gate_config_t next;
+    int unsigned id;
+    int unsigned behind;
+    longint start;
+    longint returns;
+    longint return_cycle;
+    case_begin("too-long drop at once");
+    set_lanes(0, 8'h08);
+    preempt_active[0] = 1'b1;
+    list = empty_list(0);
+    add_entry(list, 8'h0c, 4_000);
+    add_entry(list, 8'h00, 20_000);
+    close_cycle(list);
+    start_list(0, list);
+    wait_ns(3_000);
+
+    // one cycle for the enqueue register, then the flag
+    id = offer(0, 2, 1518);
+    expect_drop(id, copies[id].offered_cycle, 1 + FLAG_CYCLES + DROP_EVENT_CYCLES,
+                "express head");
+    id = offer(0, 3, 1518);
+    expect_drop(id, copies[id].offered_cycle, 1 + FLAG_CYCLES + DROP_EVENT_CYCLES,
+                "preemptable head");
+    id = offer(0, 2, 1518);
+    behind = offer(0, 2, 1400);
+    expect_drop(id, copies[id].offered_cycle, 2 + FLAG_CYCLES + DROP_EVENT_CYCLES,
+                "first of two");
+    expect_drop(behind, copies[id].dropped_cycle, NEXT_FLAG_CYCLES + DROP_EVENT_CYCLES,
+                "second of two");
+
+    // List A opens classes 4 and 5 for 20 us. List B, from the end of that
+    // window on, opens class 4 for 1 us and class 5 20 us later. A pause
+    // holds a short class 5 copy and a class 4 copy behind it across Tc, so
+    // both come back late and the class 5 copy waits at the front for its
+    // window while the class 4 copy fits no window of B.
+    list = empty_list(0);
+    add_entry(list, 8'h30, 20_000);
+    add_entry(list, 8'h00, 20_000);
+    close_cycle(list);
+    start_list(0, list);
+    start = gates[0].cycle_start + 40_000;
+    if (start < master_ns + 2_000) start += 40_000;
+    next = empty_list(0);
+    add_entry(next, 8'h10, 1_000);
+    add_entry(next, 8'h00, 19_000);
+    add_entry(next, 8'h20, 20_000);
+    close_cycle(next);
+    next.base = start + 20_000;
+    program_list(0, next, 1'b1);
+    wait_until(start + 5_000);
+    pause_until[0] = start + 22_000;
+    behind = offer(0, 5, 200);
+    wait_lane(behind, 2_000);
+    id = offer(0, 4, 200);
+    wait_lane(id, 4_000);
+    returns = copies[id].late_returns;
+    while (copies[id].late_returns == returns && copies[id].state != COPY_DONE &&
+           master_ns < start + 40_000)
+      @(posedge clk);
+    return_cycle = cycle;
+    if (copies[id].late_returns == returns)
+      fail($sformatf("copy %0d held by the pause did not come back late", id));
+    else
+      expect_drop(id, return_cycle, RECORD_CYCLES + FLAG_CYCLES + DROP_EVENT_CYCLES,
+                  "returned copy after Tc");
+    wait_done(behind, 60_000);
+    if (copies[behind].state != COPY_DONE || copies[behind].start_ns < start + 40_000)
+      fail($sformatf("class 5 copy %0d not sent in its window of list B", behind));
+    quiet_ports();
+    case_end("too-long drop at once");
+  endtask
+
+  // PENDING WALK
+  // Copies enqueued just after a change request to a list of 256 entries:
+  // one fits only the new list, one fits neither. Run tables, scheduled gates
+  // section: no copy is dropped for its window while the new table is
+  // built, and after it a copy is judged against both lists.
+  task automatic case_walk();
+    gate_config_t list;
+    gate_config_t next;
+    int unsigned fits_new;
+    int unsigned fits_none;
+    longint request;
+    longint change_at;
+    case_begin("no drop during a walk");
+    set_lanes(1, 8'h00);
+    list = empty_list(0);
+    add_entry(list, 8'h0c, 2_000);
+    add_entry(list, 8'h00, 18_000);
+    close_cycle(list);
+    start_list(1, list);
+    wait_ns(3_000);
+    next = empty_list(0);
+    add_entry(next, 8'h08, 6_000);
+    add_entry(next, 8'h04, 100);
+    for (int i = 2; i < LIST_SIZE; i++) add_entry(next, 8'h00, 100);
+    close_cycle(next);
+    next.base = master_ns + 60_000;
+    fits_new = 0;
+    fits_none = 0;
+    fork
+      program_list(1, next, 1'b1);
+      begin
+        while (!gates[1].pending) @(posedge clk);
+        request = change_write_cycle[1];
+        fits_new = offer(1, 3, 1518);
+        fits_none = offer(1, 2, 1518);
+      end
+    join
+    change_at = gates[1].change_time;
+    while (copies[fits_none].dropped_cycle < 0 && cycle < request + BUILD_MAX_CYCLES + 200)
+      @(posedge clk);
+    if (copies[fits_none].dropped_cycle < 0)
+      fail($sformatf("copy %0d fits neither list and is not dropped after the walk", fits_none));
+    else if (copies[fits_none].dropped_cycle < request + BUILD_MIN_CYCLES)
+      fail($sformatf("copy %0d dropped %0d cycles after the request, while the walk runs",
+                     fits_none, copies[fits_none].dropped_cycle - request));
+    else if (copies[fits_none].dropped_cycle > request + 4 + BUILD_MAX_CYCLES + DROP_EVENT_CYCLES)
+      fail($sformatf("copy %0d dropped %0d cycles after the request, late after the walk",
+                     fits_none, copies[fits_none].dropped_cycle - request));
+    else
+      $display("%s: copy fitting neither list dropped %0d cycles after the request", NAME,
+               copies[fits_none].dropped_cycle - request);
+    wait_until(change_at + 10_000);
+    wait_done(fits_new, 100_000);
+    if (copies[fits_new].dropped_cycle >= 0)
+      fail($sformatf("copy %0d fits the new list and was dropped %0d cycles after the request",
+                     fits_new, copies[fits_new].dropped_cycle - request));
+    else if (copies[fits_new].state != COPY_DONE)
+      fail($sformatf("copy %0d fits the new list and was not sent", fits_new));
+    else if (copies[fits_new].start_ns < change_at)
+      fail($sformatf("copy %0d sent at %0d, before the new list at %0d", fits_new,
+                     copies[fits_new].start_ns, change_at));
+    quiet_ports();
+    case_end("no drop during a walk");
+  endtask
+
+  // RETURNED COPIES PER CLASS
+  // A pause holds three preemptable copies in the lane across the close of
+  // class 0. The class 0 copy comes back really late, and the copies of
+  // classes 1 and 2 behind it are returned late by the MAC. Late copies,
+  // egress section: the other classes go on while the class 0 copy waits
+  // for its next window.
+  task automatic case_returned_per_class();
+    gate_config_t list;
+    int unsigned waiting;
+    int unsigned others[2];
+    longint start;
+    case_begin("returned copies per class");
+    set_lanes(0, 8'h07);
+    preempt_active[0] = 1'b1;
+    list = empty_list(0);
+    add_entry(list, 8'h27, 40_000);
+    add_entry(list, 8'h26, 60_000);
+    close_cycle(list);
+    start_list(0, list);
+    start = gates[0].cycle_start + 100_000;
+    wait_until(start + 35_000);
+    pause_until[0] = start + 43_000;
+    waiting = offer(0, 0, 1518);
+    wait_lane(waiting, 4_000);
+    // selected once the class 0 copy has been read, behind it in the lane
+    for (int k = 0; k < 2; k++) begin
+      others[k] = offer(0, 1 + k, 1518);
+      copies[others[k]].force_late = 1;
+    end
+    wait_until(start + 100_000);
+    for (int k = 0; k < 2; k++) begin
+      if (copies[others[k]].late_returns == 0)
+        fail($sformatf("copy %0d of class %0d was not returned late", others[k], 1 + k));
+      else if (copies[others[k]].state != COPY_DONE)
+        fail($sformatf(
+             "copy %0d of class %0d, returned behind a late class 0 copy, not sent while class 0 is closed (%s)",
+             others[k], 1 + k, copies[others[k]].state.name()));
+    end
+    wait_done(waiting, 100_000);
+    if (copies[waiting].late_returns == 0)
+      fail($sformatf("class 0 copy %0d was not late", waiting));
+    if (copies[waiting].state != COPY_DONE)
+      fail($sformatf("class 0 copy %0d not sent in its next window", waiting));
+    else if (copies[waiting].start_ns < start + 100_000)
+      fail($sformatf("class 0 copy %0d started at %0d, before its next window", waiting,
+                     copies[waiting].start_ns));
+    quiet_ports();
+    case_end("returned copies per class");
+  endtask
+
+  // TX_OVERRUN OF A PREEMPTED COPY
+  // Preemptable class 1 closes 30 us into a 60 us cycle. A copy whose own
+  // bytes end before the close is stretched past it by an express frame, one
+  // is stretched by a short express frame and still ends before it, and one
+  // starts near the close and runs past it whole. Tx records, egress
+  // section: TX_OVERRUN counts the first and the third.
+  task automatic case_overrun();
+    gate_config_t list;
+    int unsigned ids[3];
+    longint closes[3];
+    int unsigned express[2] = '{1518, 200};
+    longint overrun_before;
+    longint overrun_after;
+    int unsigned lowest;
+    int unsigned highest;
+    longint start;
+    case_begin("TX_OVERRUN of a preempted copy");
+    set_lanes(0, 8'h02);
+    preempt_active[0] = 1'b1;
+    list = empty_list(0);
+    add_entry(list, 8'h42, 30_000);
+    add_entry(list, 8'h40, 30_000);
+    close_cycle(list);
+    start_list(0, list);
+    read_counter(16'h0B00, 0, overrun_before);
+    start = gates[0].cycle_start + 60_000;
+    for (int k = 0; k < 3; k++) begin
+      longint cycle_start;
+      cycle_start = start + 60_000 * k;
+      closes[k] = cycle_start + 30_000;
+      wait_until(cycle_start + ((k < 2) ? 8_000 : 25_000));
+      ids[k] = offer(0, 1, 1518);
+      if (k < 2) begin
+        while (copies[ids[k]].state != COPY_WIRE && copies[ids[k]].state != COPY_SENT &&
+               copies[ids[k]].state != COPY_DONE && master_ns < closes[k])
+          @(posedge clk);
+        wait_ns(2_000);
+        void'(offer(0, 6, express[k]));
+      end
+      wait_until(cycle_start + 60_000);
+    end
+    wait_drained(200_000);
+    read_counter(16'h0B00, 0, overrun_after);
+    lowest = 0;
+    highest = 0;
+    for (int k = 0; k < 3; k++) begin
+      $display("%s: copy %0d in %0d fragments ends at %0d, its close at %0d", NAME, ids[k],
+               copies[ids[k]].fragments, copies[ids[k]].end_ns, closes[k]);
+      if (copies[ids[k]].state != COPY_DONE) fail($sformatf("copy %0d not sent", ids[k]));
+      if (copies[ids[k]].end_ns > closes[k] + 20) lowest++;
+      if (copies[ids[k]].end_ns > closes[k] - 20) highest++;
+    end
+    if (copies[ids[0]].fragments < 2) fail($sformatf("copy %0d was not preempted", ids[0]));
+    if (overrun_after - overrun_before < lowest || overrun_after - overrun_before > highest)
+      fail($sformatf("TX_OVERRUN of port 0 counts %0d, %0d to %0d expected", overrun_after - overrun_before,
+                     lowest, highest));
+    quiet_ports();
+    case_end("TX_OVERRUN of a preempted copy");
+  endtask
+
+  task automatic rule_cases();
+    quiet_ports();
+    case_saturated();
+    case_hold_remain();
+    case_too_long();
+    case_walk();
+    case_returned_per_class();
+    case_overrun();
+    foreach (case_results[i]) $display("%s: case %s", NAME, case_results[i]);
+  endtask
