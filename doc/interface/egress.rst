@@ -114,8 +114,9 @@ eligible:
 
 One copy is selected per cycle. Lanes are served round robin, express
 lanes before preemptable lanes and the host lane last. The copy is active
-on its lane in the cycle after the selection. A head copy that is too long for its gate is dropped in a cycle in
-which no lane selects (see copies too long for their window).
+on its lane in the cycle after the selection. A head copy that is too long
+for its gate is dropped in a cycle in which no lane selects (see copies too
+long for their window).
 
 A class should be moved to the other lane only while its port is idle. A
 copy already active on the old lane is still sent there, so the next copy of
@@ -208,8 +209,37 @@ With now the master time and ``remain`` the gate status of the cycle after
 the selection, the latest start is now + max(0, remain + S - t(N) - 8) ns,
 with S = 96 at 1 Gb/s and 9 at 10 Gb/s (the IFG part of N, rounded down).
 The nanoseconds carry into the seconds at 10^9, the seconds field keeps
-their two low bits and the epoch is that of now. ``valid`` is 0 when
-``remain`` is all ones.
+their two low bits and the epoch is that of now.
+
+``valid`` is set for every copy selected on a port whose gates are enabled
+(``GATE_CONTROL.ENABLE``), and clear on a port whose gates are disabled.
+When ``remain`` is all ones, no close is due within 2^24 - 1 ns, and the
+copy takes the saturated bound, the sum above with ``remain`` counted as
+2^24 - 1. That bound lies before any close of the class that the gate
+engine has not reported yet, so a copy that waits past it comes back late
+rather than start after its class has closed. This holds for a class open
+in every entry, for a close more than 2^24 - 1 ns away, and while the gates
+follow ``ADMIN_GATE_STATES``.
+
+A step of the time changes the epoch of the master time and of the MAC's
+replica at the step edge, and MAC tx finds a copy of another epoch late.
+So every copy that a step finds in flight, and that MAC tx has not started
+yet, is late at its check after the step and comes back, whether the step
+goes forward or back and whatever its latest start:
+
+* At a step forward, a close that lay far ahead at the selection may now be
+  near or past. The copy returns instead of starting with its class closed.
+* At a step back, the latest start of the old time would lie later at the
+  new time than the close it was taken from. The copy returns instead of
+  starting on that stale bound.
+
+A returned copy is admitted again against the gate status at the new time,
+and takes a latest start of the new epoch when it is selected. A copy that
+MAC tx has started before the step (the first fragment of a preemptable
+copy) is not affected. During the step lead ``remain`` already counts the
+step as a close (see the section on scheduled gates), so a copy selected
+then is admitted only if it can start before the step, and one that does
+not is returned as above.
 
 When an earlier copy of the same queue is still in flight (selected, with
 no tx record or drop yet), the copy takes the earlier copy's latest start
@@ -276,18 +306,33 @@ either list waits for it, and a copy that fits none goes at once. A copy of
 a preemptable class that is open only while the hold is set has a
 ``free_window`` of 0 and is dropped.
 
-With ``windows_known`` clear (no list runs with a valid run table, or the
-gates are disabled) no copy is dropped for its window. Software sets no
-window count.
+With ``windows_known`` clear (no list runs with a valid run table, the
+table of a pending list is being built, or the gates are disabled) no copy
+is dropped for its window. Software sets no window count. A copy that fits
+a window of the new list only therefore waits while the new table is
+built, and is then judged against both lists. A copy that fits neither
+list is dropped once the table is valid.
 
 A head copy whose wire length is above the ``MAX_SDU`` of its queue (when
 not zero) is dropped the same way.
 
+The rule applies to the head of a class as selection sees it (see lanes
+and selection). A copy that came back late is the head of its class while
+it is at the front of its lane's returned FIFO and no other copy of its
+queue is in flight, and it is judged from then on like the head of a
+queue, with the same settling time. A returned copy behind the front is
+not a head, and is judged when it reaches the front.
+
+A head copy that the rule drops is taken in the first cycle, from the one
+in which its flag is current, in which no lane selects and the drop path
+has room. Among several such heads, the one of the lowest port and class
+goes first. The drop never waits for a window, a change or a step.
+
 A dropped copy is taken from its queue, or from the front of its lane's
-returned FIFO when it came back late, in a cycle in which no lane selects.
-It gives one ``STAT_EGRESS_DROP`` event with reason ``DROP_TOO_LONG`` and
-one release, and counts in ``DROPPED`` and ``TOO_LONG`` of its port. It is
-not in the projection and is not charged.
+returned FIFO when it came back late. It gives one ``STAT_EGRESS_DROP``
+event with reason ``DROP_TOO_LONG`` and one release, and counts in
+``DROPPED`` and ``TOO_LONG`` of its port. It is not in the projection and
+is not charged.
 
 Credit-based shaper
 -------------------

@@ -91,18 +91,31 @@ truth:
   0. This happens only after a step that takes a pending list into force
   before its walk has finished.
 
-``hold_remain`` is the time from t until ``hold`` next rises, rounded down
-and capped at 2^24 - 1, with ``hold_limited`` set. It is 0 while ``hold``
-is high. It counts the start of the next entry of the running list whose
-hold level is set, less ``HOLD_ADVANCE`` and less the 6 ns by which hold
-may rise early. Whatever the new list holds, a change being prepared bounds
-it at the earliest change time less the same advance (from the fifth cycle
-after the request), a pending change at Tc less the advance, and a pending
-step at ``step_at``. ``hold_limited`` is clear, and ``hold_remain`` all
-ones, when the gates are disabled, when no list runs and none is pending,
-and when no entry of the running list sets the hold level and neither a
-change nor a step is pending. The exceptions listed for ``remain`` hold for
-``hold_remain`` too.
+``hold_remain`` gives the time left before the MAC hold may rise. In the
+cycle of time t, with R the start of the next entry of the running list
+whose hold level is set, it is
+
+  R - ``HOLD_ADVANCE`` - 6 - t
+
+in nanoseconds, rounded down, 0 when that is negative and capped at 2^24 -
+1, with ``hold_limited`` set. The 6 ns are the margin by which ``hold`` may
+rise early (see MAC hold), and ``HOLD_ADVANCE`` is the value in force. The
+value therefore reaches 0 in the cycle in which ``hold`` may first rise, and
+never earlier. It is 0 in every cycle in which ``hold`` is high. A release
+entry shows from the first cycle whose time is at or past its start, as any
+entry does, so in the last cycle before it ``hold`` is still high and
+``hold_remain`` is 0, and from the next cycle on it gives the time to the
+next rise.
+
+Whatever the new list holds, a change being prepared bounds
+``hold_remain`` at the earliest change time less ``HOLD_ADVANCE`` and 6 ns
+(from the fifth cycle after the request), a pending change at Tc less the
+same, and a pending step at ``step_at``. ``hold_limited`` is clear, and
+``hold_remain`` all ones, when the gates are disabled, when no list runs and
+none is pending, and when no entry of the running list sets the hold level
+and neither a change nor a step is pending. The exceptions listed for
+``remain`` hold for ``hold_remain`` too, and only they make it read below
+the rule above.
 
 Run tables
 ----------
@@ -158,6 +171,15 @@ the window figures below. Tc is at least 4,096 ns (1,474 cycles) after t0,
 so the walk always ends well before Tc, unless a step takes the pending
 list into force first (see time steps).
 
+The table of a pending list is being built from the request until its
+valid flag is set. Meanwhile the window figures cannot tell whether a copy
+fits the new list, so ``windows_known`` is clear from the second cycle
+after the cycle in which the request is taken until the figures include
+the new table, and no copy is dropped for its window in that time. A
+change that is refused at its acceptance, cancelled by a step or dropped
+with the enable ends the build, and ``windows_known`` follows the running
+list again from the second cycle after.
+
 The figures that the scheduler takes (``gate_runs_o[p]``, a
 ``gate_runs_t``) are registered with the gate status:
 
@@ -167,7 +189,8 @@ The figures that the scheduler takes (``gate_runs_o[p]``, a
    * - Field
      - Contents
    * - ``windows_known``
-     - a list runs and its run table is valid
+     - a list runs, its run table is valid, and no table of a pending list
+       is being built
    * - ``window[c]``
      - the larger ``window[c]`` of the running list and of a pending list
        whose table is valid, ns, 20 bits
@@ -178,12 +201,13 @@ The figures that the scheduler takes (``gate_runs_o[p]``, a
    * - ``hold_remain``
      - ns until ``hold`` may rise, 24 bits
 
-Without a running list with a valid table, and while the gates are
-disabled, ``windows_known`` is clear and the scheduler drops no copy for its
-window. With no list running the gates follow ``ADMIN_GATE_STATES`` until
-Tc, so a pending list alone does not judge a copy. The window figures follow a new table from the second cycle after
-its walk ends, and a list that leaves (at Tc or at a step) from the second
-cycle after.
+Without a running list with a valid table, while the table of a pending
+list is being built, and while the gates are disabled, ``windows_known`` is
+clear and the scheduler drops no copy for its window. With no list running
+the gates follow ``ADMIN_GATE_STATES`` until Tc, so a pending list alone
+does not judge a copy. The window figures follow a new table from the
+second cycle after its walk ends, and a list that leaves (at Tc or at a
+step) from the second cycle after.
 
 A time step needs no walk, because the rows are relative to the cycle
 start. The position found during the step lead gives the entry and S.
@@ -609,7 +633,8 @@ acceptance time (1,000 ns) are ``MARGIN_NS`` and ``ACCEPT_NS`` of
        bits, saturating
    * - ``windows_known_o``
      - out
-     - registered, the window figures come from a list
+     - registered, the window figures come from a list and no table of a
+       pending list is being built
    * - ``hold_o``
      - out
      - registered MAC hold request, advanced by ``hold_advance_i``
