@@ -50,7 +50,8 @@ the sections below, the egress unit has these ports for the gates.
        open when that is longer, each from its first to its last open cycle
        on the master time. Windows that a step crosses are not counted, and a
        class with fewer than two whole windows seen drops no copy for its
-       window
+       window. Every line port then counts as a port whose gates are
+       enabled for the latest start
 
 Queues
 ------

@@ -116,6 +116,7 @@ module mtn_egress #(
   // the egress side is refused.
   mtn_pkg::gate_status_t [N_LINE_PORTS-1:0] gate_status;
   mtn_pkg::gate_runs_t [N_LINE_PORTS-1:0] gate_runs;
+  logic [N_LINE_PORTS-1:0] gate_enable;
   mtn_pkg::tbl_req_t gates_tbl_req;
   mtn_pkg::tbl_rsp_t gates_tbl_rsp;
   logic gates_init_done;
@@ -128,6 +129,7 @@ module mtn_egress #(
 
   if (EXTERNAL_GATES) begin : g_external_gates
     assign gate_status = gate_status_i;
+    assign gate_enable = '1;
     mtn_gate_watch #(
         .N_LINE_PORTS(N_LINE_PORTS)
     ) u_watch (
@@ -155,6 +157,7 @@ module mtn_egress #(
         .init_done_o  (gates_init_done),
         .gate_status_o(gate_status),
         .gate_runs_o  (gate_runs),
+        .gate_enable_o(gate_enable),
         .irq_change_o (irq_gate_change_o)
     );
   end
@@ -271,6 +274,7 @@ module mtn_egress #(
       .lane_full_i       (line_pending_full[NUM_LINE_LANES-1:0]),
       .gate_status_i     (gate_status),
       .gate_runs_i       (gate_runs),
+      .gate_enable_i     (gate_enable),
       .preempt_active_i  (preempt_active_i),
       .port_blocked_i    (port_blocked),
       .projection_i      (lane_projection),

@@ -374,7 +374,9 @@ module mtn_gate_runs #(
       // so a pending list alone does not judge a copy.
       use_oper = enable_i && running_i && valid_q[oper_slot_i];
       use_pending = use_oper && pending_i && valid_q[!oper_slot_i];
-      windows_known_o <= use_oper;
+      // A pending table still being built could only widen the figures,
+      // so no copy is judged until it is valid.
+      windows_known_o <= use_oper && (!pending_i || valid_q[!oper_slot_i]);
       for (int unsigned g = 0; g < N_GATES; g++) begin
         run_t window;
         run_t free;

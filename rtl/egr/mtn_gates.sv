@@ -25,6 +25,7 @@ module mtn_gates #(
     output logic                                     init_done_o,
     output mtn_pkg::gate_status_t [N_LINE_PORTS-1:0] gate_status_o,
     output mtn_pkg::gate_runs_t   [N_LINE_PORTS-1:0] gate_runs_o,
+    output logic                  [N_LINE_PORTS-1:0] gate_enable_o,  // GATE_CONTROL.ENABLE
     output logic                                     irq_change_o
 );
 
@@ -186,7 +187,8 @@ module mtn_gates #(
     );
   end
 
-  assign init_done_o = &init_done;
+  assign init_done_o   = &init_done;
+  assign gate_enable_o = enable_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

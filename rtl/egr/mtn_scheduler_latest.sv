@@ -9,7 +9,8 @@ module mtn_scheduler_latest #(
     localparam int unsigned NUM_LINE_QUEUES = N_LINE_PORTS * NUM_CLASSES,
     localparam int unsigned QUEUE_W         = mtn_pkg::PORT_W + mtn_pkg::CLASS_W,
     localparam int unsigned REMAIN_W        = mtn_pkg::GATE_REMAIN_W,
-    localparam int unsigned NS_W            = 20
+    localparam int unsigned NS_W            = 20,
+    localparam int unsigned OFFSET_W        = REMAIN_W + 1
 ) (
     input  logic                                         clk_i,
     // The assertion macros sample the reset in their disable condition.
@@ -21,6 +22,7 @@ module mtn_scheduler_latest #(
     input  mtn_pkg::ptp_time_t                           now_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  mtn_pkg::gate_status_t [   N_LINE_PORTS-1:0]  gate_status_i,
+    input  logic                  [   N_LINE_PORTS-1:0]  gate_enable_i,
     // the line copy selected in the cycle before
     input  logic                                         sel_valid_i,
     input  logic                  [        QUEUE_W-1:0]  sel_queue_i,
@@ -58,14 +60,14 @@ module mtn_scheduler_latest #(
   // less a second are formed side by side, so the carry into the seconds
   // costs no second adder in series.
   function automatic mtn_pkg::latest_start_t time_after(
-      logic limited, logic [mtn_pkg::EPOCH_W-1:0] epoch, logic [1:0] sec,
+      logic bounded, logic [mtn_pkg::EPOCH_W-1:0] epoch, logic [1:0] sec,
       logic [mtn_pkg::NS_W-1:0] ns, logic [30:0] offset);
     mtn_pkg::latest_start_t result;
     logic [29:0] sum;  // below 2^30, since the offset is below 2^25
     logic [30:0] wrapped;
     sum = ns + 30'(offset);
     wrapped = 31'(ns) + offset - 31'(NS_PER_SEC);
-    result.valid = limited;
+    result.valid = bounded;
     result.epoch = epoch;
     if (!wrapped[30]) begin
       result.sec = sec + 1'b1;
@@ -81,10 +83,11 @@ module mtn_scheduler_latest #(
   // The selection of the cycle before, with the gate state and time of
   // this cycle. The copy itself is already counted in flight.
   logic                        lat1_valid_q;
-  logic                        lat1_limited_q;
+  logic                        lat1_gated_q;  // the port's gates are enabled
+  logic                        lat1_limited_q;  // a close is within the range of remain
   logic [QUEUE_W-1:0]          lat1_queue_q;
   mtn_pkg::lane_t              lat1_lane_q;
-  logic [NS_W:0]               lat1_offset_q;
+  logic [OFFSET_W-1:0]         lat1_offset_q;
   logic [REMAIN_W-1:0]         lat1_remain_q;
   logic                        lat1_chain_q;
   logic [mtn_pkg::NS_W-1:0]    lat1_now_ns_q;
@@ -94,6 +97,7 @@ module mtn_scheduler_latest #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lat1_valid_q     <= 1'b0;
+      lat1_gated_q     <= 1'b0;
       lat1_limited_q   <= 1'b0;
       lat1_queue_q     <= '0;
       lat1_lane_q      <= '0;
@@ -108,19 +112,22 @@ module mtn_scheduler_latest #(
       if (sel_valid_i) begin
         int p;
         int c;
-        logic [NS_W+1:0] offset;
+        logic [OFFSET_W:0] offset;
         logic [REMAIN_W-1:0] remain;
         p = int'(32'(sel_queue_i) >> mtn_pkg::CLASS_W);
         c = int'(sel_queue_i[mtn_pkg::CLASS_W-1:0]);
         remain = gate_status_i[p].remain[c];
         // The need less the IFG, rounded down, so that the latest start holds
-        // for the start of the preamble, where MAC tx makes its check.
-        offset = (NS_W + 2)'(remain) + (NS_W + 2)'(xgmii_port(p) ? 9 : 96) -
-            (NS_W + 2)'(sel_need_ns_i) - (NS_W + 2)'(LATEST_MARGIN_NS);
+        // for the start of the preamble, where MAC tx makes its check. All
+        // ones is taken as the number, which bounds a copy whose close is
+        // beyond the range of remain.
+        offset = (OFFSET_W + 1)'(remain) + (OFFSET_W + 1)'(xgmii_port(p) ? 9 : 96) -
+            (OFFSET_W + 1)'(sel_need_ns_i) - (OFFSET_W + 1)'(LATEST_MARGIN_NS);
+        lat1_gated_q     <= gate_enable_i[p];
         lat1_limited_q   <= !(&remain);
         lat1_queue_q     <= sel_queue_i;
         lat1_lane_q      <= sel_lane_i;
-        lat1_offset_q    <= offset[NS_W+1] ? '0 : offset[NS_W:0];
+        lat1_offset_q    <= offset[OFFSET_W] ? '0 : offset[OFFSET_W-1:0];
         lat1_remain_q    <= remain;
         lat1_chain_q     <= sel_chain_i;
         lat1_now_ns_q    <= now_i.ns;
@@ -152,7 +159,7 @@ module mtn_scheduler_latest #(
         lat2_queue_q <= lat1_queue_q;
         lat2_lane_q <= lat1_lane_q;
         lat2_latest_q <= time_after(
-            lat1_limited_q, lat1_now_epoch_q, lat1_now_sec_q, lat1_now_ns_q, 31'(lat1_offset_q)
+            lat1_gated_q, lat1_now_epoch_q, lat1_now_sec_q, lat1_now_ns_q, 31'(lat1_offset_q)
         );
         lat2_close_q <= time_after(
             lat1_limited_q, lat1_now_epoch_q, lat1_now_sec_q, lat1_now_ns_q, 31'(lat1_remain_q)
