@@ -94,6 +94,8 @@
   task automatic check_saturated(int unsigned id);
     longint highest;
     longint lowest;
+    // the latest start comes with the second word, a few cycles after the first
+    for (int k = 0; k < 100 && !copies[id].latest.valid; k++) @(posedge clk);
     if (!copies[id].latest.valid) begin
       fail($sformatf("copy %0d of class %0d, its close past the range of remain: no latest start",
                      id, copies[id].tclass));
