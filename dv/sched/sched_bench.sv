@@ -695,6 +695,7 @@ module sched_bench #(
     info.start_ns = 0;
     info.end_ns = 0;
     info.force_late = 0;
+    info.selected = 1'b0;
     info.fragments = 0;
     info.offered_cycle = cycle;
     info.dropped_cycle = -1;
@@ -750,6 +751,14 @@ module sched_bench #(
           too_long_count++;
           too_long_of[copies[id].port]++;
           copies[id].dropped_cycle = cycle;
+          // Older copies of the queue still waiting here have been selected,
+          // although their read may not have started yet.
+          foreach (order[copies[id].port][copies[id].tclass][i]) begin
+            int unsigned older;
+            older = order[copies[id].port][copies[id].tclass][i];
+            if (older == id) break;
+            if (copies[older].state == COPY_QUEUED) copies[older].selected = 1'b1;
+          end
           judge_drop(id);
         end else begin
           fail($sformatf("copy %0d: drop reason %s", id, sev.reason.name()));

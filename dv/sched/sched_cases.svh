@@ -3,7 +3,11 @@
   // or a pending list, must be dropped within DROP_CYCLES. Where nothing
   // else competes on a port, a head copy that fits a window of the oper list
   // must leave within two gate cycles.
-  localparam longint DROP_CYCLES = 400;
+  // The flag is current 7 cycles after a dequeue, and a drop then waits
+  // for a cycle in which no lane selects, behind the drops of lower ports
+  // and classes, each with its release and event, 2 cycles for each of at
+  // most 16 heads, and 4 cycles for its own event.
+  localparam longint DROP_CYCLES = 7 + 2 * 16 + 4;
   localparam longint JUDGE_LAG_CYCLES = 120;  // a drop decided this early still holds
   localparam longint DROP_MARGIN = 4;  // ns the too-long rule adds to admission's need
   // A list refused for its entries is pending in the design, with its run
@@ -106,7 +110,8 @@
     int unsigned id;
     longint since;
     longint slack;
-    if (order[p][c].size() == 0 || copies[order[p][c][0]].state != COPY_QUEUED) begin
+    if (order[p][c].size() == 0 || copies[order[p][c][0]].state != COPY_QUEUED ||
+        copies[order[p][c][0]].selected) begin
       head_id[p][c] = 0;
       return;
     end
@@ -168,7 +173,7 @@
           windows_changed[p] = cycle;
           window_valid[p] = 1'b0;
         end
-        if (cycle % 32 == 8 + p) for (int c = 0; c < NUM_CLASSES; c++) check_head(p, c);
+        for (int c = 0; c < NUM_CLASSES; c++) check_head(p, c);
       end
     end
   end

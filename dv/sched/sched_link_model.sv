@@ -314,6 +314,7 @@ module sched_link_model #(
               );
             if (copies.exists(push_id[l])) begin
               copies[push_id[l]].state = COPY_LANE;
+              copies[push_id[l]].selected = 1'b0;
               copies[push_id[l]].lane_ns = master_ns;
               copies[push_id[l]].preempt_mode = preempt_active_i;
               copies[push_id[l]].behind =

@@ -261,6 +261,9 @@
     gate_config_t next;
     int unsigned id;
     int unsigned behind;
+    int unsigned waiting;
+    int unsigned preemptable;
+    int unsigned changes;
     longint start;
     longint returns;
     longint return_cycle;
@@ -288,14 +291,17 @@
     expect_drop(behind, copies[id].dropped_cycle, NEXT_FLAG_CYCLES + DROP_EVENT_CYCLES,
                 "second of two");
 
-    // List A opens classes 4 and 5 for 20 us. List B, from the end of that
-    // window on, opens class 4 for 1 us and class 5 20 us later. A pause
-    // holds a short class 5 copy and a class 4 copy behind it across Tc, so
-    // both come back late and the class 5 copy waits at the front for its
-    // window while the class 4 copy fits no window of B.
+    // List A opens classes 4 and 5 for 20 us and classes 3 and 6 for the
+    // next 20 us. List B, from the end of the first window on, opens class 4
+    // for 1 us, class 5 20 us later and classes 3 and 6 never. A pause holds
+    // a short class 5 copy and a class 4 copy behind it across Tc, so both
+    // come back late and the class 5 copy waits at the front for its window
+    // while the class 4 copy fits no window of B. A preemptable class 3 copy
+    // and an express class 6 copy wait in their queues for the window that B
+    // takes away.
     list = empty_list(0);
     add_entry(list, 8'h30, 20_000);
-    add_entry(list, 8'h00, 20_000);
+    add_entry(list, 8'h48, 20_000);
     close_cycle(list);
     start_list(0, list);
     start = gates[0].cycle_start + 40_000;
@@ -307,12 +313,21 @@
     close_cycle(next);
     next.base = start + 20_000;
     program_list(0, next, 1'b1);
+    wait_until(start + 3_000);
+    waiting = offer(0, 6, 1518);
+    preemptable = offer(0, 3, 1518);
     wait_until(start + 5_000);
     pause_until[0] = start + 22_000;
     behind = offer(0, 5, 200);
     wait_lane(behind, 2_000);
     id = offer(0, 4, 200);
     wait_lane(id, 4_000);
+    changes = gates[0].changes;
+    while (gates[0].changes == changes) @(posedge clk);
+    return_cycle = cycle;
+    expect_drop(waiting, return_cycle, 2 + 2 + DROP_EVENT_CYCLES, "express queue head across Tc");
+    expect_drop(preemptable, return_cycle, 2 + 2 + 2 + DROP_EVENT_CYCLES,
+                "preemptable queue head across Tc");
     returns = copies[id].late_returns;
     while (copies[id].late_returns == returns && copies[id].state != COPY_DONE &&
            master_ns < start + 40_000)

@@ -61,6 +61,7 @@ package sched_tb_pkg;
     int unsigned   late_returns;
     int unsigned   forced_late;
     int unsigned   force_late;    // picks that the MAC is to return late whatever the time
+    bit            selected;      // selected and not yet read, seen from a later copy's drop
     bit            preempt_mode;  // preemption was active when its first word came
     bit            behind;        // an earlier copy of its queue was in flight then
     longint        enqueued_ns;
