@@ -798,7 +798,10 @@ module sched_bench #(
         wdata: data,
         wstrb: 4'hf
     };
-    if (write && offset == 8'h24) change_write_cycle[port] = cycle;
+    if (write && offset == 8'h24) begin
+      change_write_cycle[port] = cycle;
+      change_write_ns[port] = master_ns;
+    end
     do @(negedge clk); while (!gate_reg_rsp.ready);
     taken_ns = dut_ns;
     rdata = gate_reg_rsp.rdata;

@@ -231,6 +231,11 @@ module sched_link_model #(
     close = gates[PORT].last_close[tclass];
     end_checks++;
     if (step_window || last_step_ns > copies[id].start_ns - 100) return;
+    // A copy selected before a change request knows nothing of the close
+    // that the new list brings.
+    if (copies[id].lane_ns < change_write_ns[PORT] + path_ns(PORT, l == 1) + 100 &&
+        close > change_write_ns[PORT])
+      return;
     if (close <= copies[id].start_ns) begin
       // still open: margin to the next close
       longint next;

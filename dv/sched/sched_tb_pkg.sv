@@ -29,6 +29,7 @@ package sched_tb_pkg;
   gate_model gates[MAX_LINE];
   longint last_request_cycle[MAX_LINE];  // cycle of the last list change request
   longint change_write_cycle[MAX_LINE] = '{default: -100_000};  // CONFIG_CHANGE written
+  longint change_write_ns[MAX_LINE] = '{default: -NEVER};
   int unsigned late_returns_of[MAX_LINE];
   int unsigned in_flight[MAX_LINE][NUM_CLASSES];  // copies on a lane or the wire
   bit preempt_toggled[MAX_LINE];
