@@ -70,4 +70,5 @@ module tb_top;
   `include "tb_top_gate_midframe.svh"
   `include "tb_top_reset_alltx.svh"
   `include "tb_top_jumbo.svh"
+  `include "tb_top_gate_long_window.svh"
 endmodule
