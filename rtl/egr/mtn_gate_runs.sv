@@ -393,5 +393,8 @@ module mtn_gate_runs #(
   // CHECKS
   `MTN_ASSERT_NEVER(WalkOfEmptyList, (walk_q == WALK_LOAD) && (inside_i == '0), clk_i, rst_ni)
   `MTN_COVER(WalkEnded, (walk_q == WALK_DRAIN) && (drain_q == '0), clk_i, rst_ni)
+  `MTN_COVER(WindowsHeldForWalk,
+             enable_i && running_i && valid_q[oper_slot_i] && pending_i && !valid_q[!oper_slot_i],
+             clk_i, rst_ni)
 
 endmodule

@@ -242,5 +242,6 @@ module mtn_scheduler_latest #(
   `MTN_ASSERT_NEVER(LatestOfHostLane, sel_valid_i && (32'(sel_lane_i) >= 2 * N_LINE_PORTS), clk_i,
                     rst_ni)
   `MTN_COVER(PassedLatestStart, |passed_o, clk_i, rst_ni)
+  `MTN_COVER(SaturatedLatestStart, lat1_valid_q && lat1_gated_q && !lat1_limited_q, clk_i, rst_ni)
 
 endmodule
