@@ -216,11 +216,12 @@ their two low bits and the epoch is that of now.
 (``GATE_CONTROL.ENABLE``), and clear on a port whose gates are disabled.
 When ``remain`` is all ones, no close is due within 2^24 - 1 ns, and the
 copy takes the saturated bound, the sum above with ``remain`` counted as
-2^24 - 1. That bound lies before any close of the class that the gate
-engine has not reported yet, so a copy that waits past it comes back late
-rather than start after its class has closed. This holds for a class open
-in every entry, for a close more than 2^24 - 1 ns away, and while the gates
-follow ``ADMIN_GATE_STATES``.
+2^24 - 1. So a copy of a class open in every entry, of a class whose close
+lies further away, or of a port whose gates follow ``ADMIN_GATE_STATES``
+is bounded too, and comes back late if it waits past the bound. The value
+is taken at the selection. A configuration change requested later does not
+move the latest start of a copy already selected, while a step makes it
+late as below.
 
 A step of the time changes the epoch of the master time and of the MAC's
 replica at the step edge, and MAC tx finds a copy of another epoch late.
