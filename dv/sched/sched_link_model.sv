@@ -267,6 +267,17 @@ module sched_link_model #(
     tx_record_t  record;
     id = current[l];
     record = '{preempt: 1'(l), sent: 1'b1, late: 1'b0, egress_ts: sfd_stamp[l], frag_end: '0};
+    // a copy sent in fragments gives the stamp of its last FCS byte
+    if (l == 1 && copies[id].fragments > 1) begin
+      longint last_byte_ns;
+      last_byte_ns = master_ns - longint'(byte_ns[PORT] + 0.5);
+      record.frag_end = '{
+          valid: 1'b1,
+          epoch: epoch,
+          sec: 2'(last_byte_ns / NS_PER_S),
+          ns: NS_W'(last_byte_ns % NS_PER_S)
+      };
+    end
     records.push_back(record);
     if (l == 1 && preempt_active_i) begin
       if (fragments == 1 && copies[id].preempt_mode)
