@@ -128,6 +128,14 @@ module egr_link_model #(
     start_ns = ns_at(cycle_i);
     sfd_ns = start_ns + longint'(8.0 * byte_ns(PORT));
     start_sfd_ns = sfd_ns;
+    // the gate status comes from the bench, so every line copy counts as one
+    // of a port with gates and carries a latest start, at most the
+    // saturated bound after its selection
+    if (!latest.valid)
+      fail($sformatf("port %0d copy %0d class %0d: no latest start", PORT, id, copies[id].tclass));
+    else if (absolute_ns(latest, start_ns) > start_ns + (64'd1 << GATE_REMAIN_W) - 1 + 96)
+      fail($sformatf("port %0d copy %0d: latest start %0d past the saturated bound from %0d", PORT,
+                     id, absolute_ns(latest, start_ns), start_ns));
     if (latest.valid && (start_ns > absolute_ns(latest, start_ns))) return 1'b1;
     if (id <= last_started[copies[id].tclass])
       fail($sformatf(
