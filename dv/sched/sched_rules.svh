@@ -3,9 +3,9 @@
   // result, counting every error raised while it runs.
   localparam longint FLAG_CYCLES = 5;  // admission flag of a copy enqueued to an empty queue
   localparam longint NEXT_FLAG_CYCLES = 7;  // flag of the copy behind a dequeued one
-  // The drop and its event take a few register stages for which the
-  // egress section gives no figure, and a tx record takes two cycles to
-  // reach the scheduler
+  // The drop and its event take a few register stages, for which no
+  // figure is specified, and a tx record takes two cycles to reach the
+  // scheduler
   localparam longint DROP_EVENT_CYCLES = 4;
   localparam longint RECORD_CYCLES = 3;
   localparam longint BUILD_MIN_CYCLES = 256;  // a walk writes one row per cycle
@@ -82,9 +82,9 @@
   // Class 1 is open for 30 ms, so its close lies past the range of remain
   // when a preemptable copy of it is selected behind express load. A step
   // then brings the close 60 us near while the copy waits in its lane, and
-  // later a step goes back 5 ms with another copy waiting. Latest start,
-  // egress section: every copy carries a latest start, the saturated bound
-  // when remain is all ones, and a copy that a step finds waiting is late.
+  // later a step goes back 5 ms with another copy waiting. Each copy must
+  // carry the saturated bound, come back late at the step and start only
+  // with its class open.
   function automatic longint saturated_slack(int unsigned port, int unsigned id);
     return longint'((1 << GATE_REMAIN_W) - 1) + ((byte_ns[port] > 1.0) ? 96 : 9) -
         bytes_ns(port, need_bytes(port, copies[id].wire_length, copies[id].preempt,
@@ -167,9 +167,9 @@
   // HOLD_REMAIN
   // Every cycle over two gate cycles with a hold entry and its release, and
   // then with a change pending whose Tc comes before the next hold.
-  // Scheduled gates section: hold_remain is R - HOLD_ADVANCE - 6 - t,
-  // bounded by Tc less the same while a change is pending, and 0 only from
-  // the cycle in which hold may first rise.
+  // hold_remain is R - HOLD_ADVANCE - 6 - t, bounded by Tc less the same
+  // while a change is pending, so it reads 0 only from the cycle in which
+  // hold may first rise.
   function automatic void check_hold_exact(int p);
     longint rise;
     longint expected;
@@ -238,9 +238,9 @@
   // COPIES TOO LONG FOR EVERY WINDOW
   // Express and preemptable copies that fit no window, enqueued to empty
   // queues of an idle port, a second one behind the first, and a copy that a
-  // pause makes late across Tc into a list where it fits no window. Copies
-  // too long for their window, egress section: dropped as soon as the
-  // admission flag is current, also from the front of the returned copies.
+  // pause makes late across Tc into a list where it fits no window. Each is
+  // dropped as soon as its admission flag is current, also from the front
+  // of the returned copies.
   task automatic expect_drop(int unsigned id, longint from_cycle, longint limit, string what);
     longint finish;
     finish = cycle + limit + 2_000;
@@ -347,9 +347,9 @@
 
   // PENDING WALK
   // Copies enqueued just after a change request to a list of 256 entries:
-  // one fits only the new list, one fits neither. Run tables, scheduled gates
-  // section: no copy is dropped for its window while the new table is
-  // built, and after it a copy is judged against both lists.
+  // one fits only the new list, one fits neither. No copy is dropped for
+  // its window while the new table is built, and after it a copy is judged
+  // against both lists.
   task automatic case_walk();
     gate_config_t list;
     gate_config_t next;
@@ -413,9 +413,8 @@
   // RETURNED COPIES PER CLASS
   // A pause holds three preemptable copies in the lane across the close of
   // class 0. The class 0 copy comes back really late, and the copies of
-  // classes 1 and 2 behind it are returned late by the MAC. Late copies,
-  // egress section: the other classes go on while the class 0 copy waits
-  // for its next window.
+  // classes 1 and 2 behind it are returned late by the MAC. The other
+  // classes must go on while the class 0 copy waits for its next window.
   task automatic case_returned_per_class();
     gate_config_t list;
     int unsigned waiting;
@@ -464,8 +463,8 @@
   // Preemptable class 1 closes 30 us into a 60 us cycle. A copy whose own
   // bytes end before the close is stretched past it by an express frame, one
   // is stretched by a short express frame and still ends before it, and one
-  // starts near the close and runs past it whole. Tx records, egress
-  // section: TX_OVERRUN counts the first and the third.
+  // starts near the close and runs past it whole. TX_OVERRUN counts the
+  // first and the third.
   task automatic case_overrun();
     gate_config_t list;
     int unsigned ids[3];
