@@ -16,6 +16,9 @@
   bit dense_hold[MAX_LINE];  // hold_remain checked in every cycle
   int unsigned dense_checks = 0;
   int unsigned dense_failures = 0;
+  int unsigned prepare_checks = 0;  // samples while a change is prepared
+  int unsigned prepare_failures = 0;
+  string prepare_first;
 
   task automatic case_begin(string name);
     case_errors = errors;
@@ -176,23 +179,38 @@
     longint reported;
     gate_runs_t figures;
     figures = observed_runs[p];
+    longint bound;
+    bit preparing;
     if (step_pending || step_window || cycle <= step_cycle + EXACT_CYCLES ||
         recent_change(EXACT_CYCLES) || cycle < hold_quiet_until[p] ||
-        (gates[p].pending && cycle < last_request_cycle[p] + REFUSAL_CYCLES))
+        (gates[p].pending && cycle < last_request_cycle[p] + 5))
       return;
     rise = next_hold_rise(p, hold_horizon(p));
     expected = (rise == NEVER) ? NEVER : rise - hold_advance[p] - HOLD_EARLY - master_ns;
-    if (gates[p].pending && (expected == NEVER ||
-                             gates[p].change_time - hold_advance[p] - HOLD_EARLY - master_ns <
-                             expected))
-      expected = gates[p].change_time - hold_advance[p] - HOLD_EARLY - master_ns;
+    // while the change is prepared, the earliest change time the request
+    // allows (its time plus the setup margin), then Tc
+    bound = NEVER;
+    preparing = gates[p].pending && cycle < last_request_cycle[p] + REFUSAL_CYCLES;
+    if (preparing) bound = gates[p].accept_time - gates[p].accept_delay + gates[p].setup_margin;
+    else if (gates[p].pending) bound = gates[p].change_time;
+    if (bound != NEVER) begin
+      bound = bound - hold_advance[p] - HOLD_EARLY - master_ns;
+      if (expected == NEVER || bound < expected) expected = bound;
+    end
     if (expected == NEVER) return;
     if (expected < 0) expected = 0;
     if (expected > longint'(1 << GATE_REMAIN_W) - 1) expected = longint'(1 << GATE_REMAIN_W) - 1;
     dense_checks++;
     reported = figures.hold_limited ? longint'(figures.hold_remain) : NEVER;
     // the time of the cycle has a fraction, so the value may be 1 ns lower
-    if (reported > expected || reported + 1 < expected) begin
+    if (preparing) begin
+      prepare_checks++;
+      if (reported > expected || reported + 1 < expected) begin
+        if (prepare_failures++ == 0)
+          prepare_first = $sformatf("hold_remain %0d at %0d, expected %0d", reported, master_ns,
+                                    expected);
+      end
+    end else if (reported > expected || reported + 1 < expected) begin
       dense_failures++;
       if (dense_failures <= 10)
         fail($sformatf("port %0d: hold_remain %0d (limited %0b) at %0d, expected %0d%s", p,
@@ -216,9 +234,10 @@
     start_list(0, list);
     dense_hold[0] = 1'b1;
     start = gates[0].cycle_start + 100_000;
-    wait_until(start + 62_000);
+    wait_until(start + 92_000);
 
-    // Tc lies 20 us before the next hold of the running list
+    // requested after the release, with Tc 20 us before the next hold of
+    // the running list
     next = empty_list(0);
     add_entry(next, 8'hff, 5_000);
     add_entry(next, 8'hff, 5_000, GATE_OP_HOLD);
@@ -233,6 +252,16 @@
     $display("%s: %0d hold_remain samples checked in every cycle", NAME, dense_checks);
     set_hold_advance(0, 0);
     case_end("hold_remain");
+
+    // The same run, in the 300 cycles in which the change was prepared:
+    // bounded by the request's time plus the setup margin, less the advance
+    // and 6 ns, from the fifth cycle after the request
+    case_begin("hold_remain while a change is prepared");
+    if (prepare_checks < 200) fail($sformatf("only %0d samples in the preparation", prepare_checks));
+    if (prepare_failures != 0)
+      fail($sformatf("port 0: %0d of %0d samples off the rule, the first %s", prepare_failures,
+                     prepare_checks, prepare_first));
+    case_end("hold_remain while a change is prepared");
   endtask
 
   // COPIES TOO LONG FOR EVERY WINDOW
