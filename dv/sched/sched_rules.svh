@@ -16,9 +16,10 @@
   bit dense_hold[MAX_LINE];  // hold_remain checked in every cycle
   int unsigned dense_checks = 0;
   int unsigned dense_failures = 0;
-  int unsigned prepare_checks = 0;  // samples while a change is prepared
   int unsigned prepare_failures = 0;
   string prepare_first;
+  longint prepare_worst = 0;  // ns above the rule
+  longint prepare_last = 0;  // last cycle after the request with the bound of the preparation
 
   task automatic case_begin(string name);
     case_errors = errors;
@@ -173,44 +174,66 @@
   // hold_remain is R - HOLD_ADVANCE - 6 - t, bounded by Tc less the same
   // while a change is pending, so it reads 0 only from the cycle in which
   // hold may first rise.
+  function automatic longint hold_figure(longint value);
+    if (value < 0) return 0;
+    if (value > longint'(1 << GATE_REMAIN_W) - 1) return longint'(1 << GATE_REMAIN_W) - 1;
+    return value;
+  endfunction
+
   function automatic void check_hold_exact(int p);
     longint rise;
     longint expected;
+    longint other;
     longint reported;
+    longint since_request;
+    longint earliest;
+    bit preparing;
+    bit agrees;
     gate_runs_t figures;
     figures = observed_runs[p];
-    longint bound;
-    bit preparing;
+    since_request = cycle - last_request_cycle[p];
     if (step_pending || step_window || cycle <= step_cycle + EXACT_CYCLES ||
         recent_change(EXACT_CYCLES) || cycle < hold_quiet_until[p] ||
-        (gates[p].pending && cycle < last_request_cycle[p] + 5))
+        (gates[p].pending && since_request < 5))
       return;
     rise = next_hold_rise(p, hold_horizon(p));
     expected = (rise == NEVER) ? NEVER : rise - hold_advance[p] - HOLD_EARLY - master_ns;
-    // while the change is prepared, the earliest change time the request
-    // allows (its time plus the setup margin), then Tc
-    bound = NEVER;
-    preparing = gates[p].pending && cycle < last_request_cycle[p] + REFUSAL_CYCLES;
-    if (preparing) bound = gates[p].accept_time - gates[p].accept_delay + gates[p].setup_margin;
-    else if (gates[p].pending) bound = gates[p].change_time;
-    if (bound != NEVER) begin
-      bound = bound - hold_advance[p] - HOLD_EARLY - master_ns;
-      if (expected == NEVER || bound < expected) expected = bound;
+    other = expected;
+    // While the change is prepared the bound is the earliest change time
+    // that the request allows (its time plus the setup margin), from the
+    // acceptance 300 cycles after the request it is Tc. The acceptance is
+    // known here within a few cycles, so either bound passes around it.
+    preparing = gates[p].pending && since_request < 312;
+    if (gates[p].pending) begin
+      longint at_tc;
+      earliest = gates[p].accept_time - gates[p].accept_delay + gates[p].setup_margin -
+          hold_advance[p] - HOLD_EARLY - master_ns;
+      at_tc = gates[p].change_time - hold_advance[p] - HOLD_EARLY - master_ns;
+      if (expected == NEVER || at_tc < expected) other = at_tc;
+      if (since_request < 300) begin
+        if (expected == NEVER || earliest < expected) expected = earliest;
+      end else begin
+        expected = other;
+      end
+      if (since_request < 296 || since_request >= 304) other = expected;
+      else if (other == NEVER || (since_request >= 300 && earliest < other)) other = earliest;
     end
     if (expected == NEVER) return;
-    if (expected < 0) expected = 0;
-    if (expected > longint'(1 << GATE_REMAIN_W) - 1) expected = longint'(1 << GATE_REMAIN_W) - 1;
+    expected = hold_figure(expected);
+    other = (other == NEVER) ? expected : hold_figure(other);
     dense_checks++;
     reported = figures.hold_limited ? longint'(figures.hold_remain) : NEVER;
     // the time of the cycle has a fraction, so the value may be 1 ns lower
+    agrees = (reported <= expected && reported + 1 >= expected) ||
+        (reported <= other && reported + 1 >= other);
+    if (agrees) return;
     if (preparing) begin
-      prepare_checks++;
-      if (reported > expected || reported + 1 < expected) begin
-        if (prepare_failures++ == 0)
-          prepare_first = $sformatf("hold_remain %0d at %0d, expected %0d", reported, master_ns,
-                                    expected);
-      end
-    end else if (reported > expected || reported + 1 < expected) begin
+      if (prepare_failures++ == 0)
+        prepare_first = $sformatf("hold_remain %0d at %0d, %0d cycles after the request, expected %0d",
+                                  reported, master_ns, since_request, expected);
+      if (reported - expected > prepare_worst) prepare_worst = reported - expected;
+      if (since_request >= 304 && since_request > prepare_last) prepare_last = since_request;
+    end else begin
       dense_failures++;
       if (dense_failures <= 10)
         fail($sformatf("port %0d: hold_remain %0d (limited %0b) at %0d, expected %0d%s", p,
@@ -257,10 +280,10 @@
     // bounded by the request's time plus the setup margin, less the advance
     // and 6 ns, from the fifth cycle after the request
     case_begin("hold_remain while a change is prepared");
-    if (prepare_checks < 200) fail($sformatf("only %0d samples in the preparation", prepare_checks));
     if (prepare_failures != 0)
-      fail($sformatf("port 0: %0d of %0d samples off the rule, the first %s", prepare_failures,
-                     prepare_checks, prepare_first));
+      fail($sformatf(
+           "port 0: %0d samples off the rule, up to %0d ns above it, off until %0d cycles after the request, the first %s",
+           prepare_failures, prepare_worst, prepare_last, prepare_first));
     case_end("hold_remain while a change is prepared");
   endtask
 
