@@ -40,6 +40,10 @@ the sections below, the egress unit has these ports for the gates.
    * - ``irq_gate_change_o``
      - out
      - one-cycle pulse when a gate configuration change took effect
+   * - ``gate_generation_o[p]``
+     - out
+     - change generation of port p's gate engine (``GATE_GEN_W`` bits, see
+       latest start), for MAC tx. Zero with ``EXTERNAL_GATES``
    * - ``gate_status_i[p]``
      - in
      - used only when the parameter ``EXTERNAL_GATES`` is set, in which
@@ -104,7 +108,8 @@ eligible:
   ports only),
 * its shaper is disabled or its credit is zero or more,
 * its queue has no copy in flight whose latest start has passed or will
-  pass within 16 ns (see latest start),
+  pass within 16 ns, or whose generation is not that of its port (see
+  latest start),
 * its port is in service, which means that the port's tx side is active
   and no tx reset of the port is still being cleaned up,
 * no copy was selected on the port in the five cycles before, so that the
@@ -219,9 +224,45 @@ copy takes the saturated bound, the sum above with ``remain`` counted as
 2^24 - 1. So a copy of a class open in every entry, of a class whose close
 lies further away, or of a port whose gates follow ``ADMIN_GATE_STATES``
 is bounded too, and comes back late if it waits past the bound. The value
-is taken at the selection. A configuration change requested later does not
-move the latest start of a copy already selected, while a step makes it
-late as below.
+is taken at the selection.
+
+The latest start also carries ``gen``, the change generation of the port
+(``gate_generation_o[p]``, see configuration change in the section on
+scheduled gates) in the same cycle as ``remain``. MAC tx holds the
+generation of its port too and finds late every copy whose ``gen`` differs
+from it, whatever ``valid`` says. The generation advances when the gate
+engine accepts a change, 300 cycles after the request, so every copy
+selected before the acceptance that MAC tx has not started when the new
+generation reaches it comes back late, as at a step below, and is admitted
+again against the gate status as it then is. This covers the copies that
+need it, those whose ``remain`` was read before the change showed in it,
+whose latest start was taken from the old list alone and may lie past Tc, for
+example a copy of a class open in every entry of the old list that the new
+list closes at Tc. Copies selected during the 300 cycles of the preparation
+come back as well, although their latest start already counts the earliest
+change time. A copy selected after the acceptance carries the new
+generation and a latest start bounded by Tc or by the close in the new list,
+and is not affected.
+
+The new generation reaches MAC tx at most 200 ns after the acceptance
+(a bundled-data crossing), so a copy of the old generation that MAC tx
+still starts does so before t0 + 1,200 ns, more than 2,800 ns before Tc,
+while the old list is in force and its latest start holds. Such a frame can
+still be on the wire at Tc, like a frame that started before the request,
+and ``TX_OVERRUN`` counts it if its bytes pass its close. A change refused
+at its acceptance, or cancelled by a step or the enable before it, does not
+advance the generation, because the old list stays in force and the latest
+starts taken from it still hold (with the gates disabled every class is
+open). A change dropped with the enable after its acceptance has advanced
+it, and its copies come back needlessly but safely. A step while a change
+is pending makes every copy in flight late by its epoch anyway.
+
+The generation wraps at 2^15, and comes back to a value no sooner than
+27 ms after it left it, which is longer than any latest start lies ahead of
+its selection (2^24 ns). A copy with ``valid`` set is therefore found late
+either by its generation or by its latest start. A copy selected while its
+port's gates were disabled has no latest start, and is found by its
+generation only within 32,767 accepted changes after its selection.
 
 A step of the time changes the epoch of the master time and of the MAC's
 replica at the step edge, and MAC tx finds a copy of another epoch late.
@@ -244,17 +285,19 @@ then is admitted only if it can start before the step, and one that does
 not is returned as above.
 
 When an earlier copy of the same queue is still in flight (selected, with
-no tx record or drop yet), the copy takes the earlier copy's latest start
-instead of its own if that is earlier, or if its own is not valid or has
-another epoch. "Earlier" is decided as MAC tx decides "after", with the
+no tx record or drop yet), the copy takes the earlier copy's latest start,
+its ``gen`` included, instead of its own if the two ``gen`` differ, or if
+the earlier one is valid and is earlier than its own, or its own is not
+valid or has another epoch. "Earlier" is decided as MAC tx decides "after", with the
 seconds compared modulo 4. So if a copy is late, every later copy of its
 queue already on its way is late too, and no copy of a queue passes
 another.
 
 A copy never takes a latest start that has already passed. The scheduler
 keeps the latest start of the last copy selected from each queue, and while
-a copy of the queue is in flight and that value is valid and of another
-epoch than now, or less than 16 ns after now, the class is not eligible.
+a copy of the queue is in flight and that value has another ``gen`` than
+the port's generation now, or is valid and of another epoch than now, or
+less than 16 ns after now, the class is not eligible.
 It becomes eligible again with the outcome of its copies in flight, so the
 next copy is selected with a latest start of its own.
 

@@ -282,6 +282,18 @@ skipped, so the new list still starts in the first cycle at or past Tc.
 first cycle of the new list. A change with no list running starts the same
 way at Tc.
 
+Each engine keeps a change generation of ``GATE_GEN_W`` (15) bits, which
+is 0 after a core reset and wraps. It advances by one when the engine accepts
+a change and at no other time. A request that is refused, at once or at its
+acceptance, or that a step or the enable cancels before its acceptance,
+leaves it as it was. ``mtn_gates`` gives it as ``gate_generation_o[p]``,
+which shows the new value from the second cycle after the acceptance, that
+is 302 cycles after t0. A request is taken only when the preparation of the
+previous one has ended, so two acceptances lie at least 300 cycles (833 ns)
+apart, and the generation comes back to a value no sooner than 2^15 x 300
+cycles (27 ms) after it left it. The scheduler and MAC tx use it to find the
+copies selected before a change (see latest start in the egress section).
+
 Time steps
 ----------
 
@@ -587,6 +599,9 @@ acceptance time (1,000 ns) are ``MARGIN_NS`` and ``ACCEPT_NS`` of
    * - ``change_time_o``
      - out
      - ConfigChangeTime of the last accepted change
+   * - ``accepted_o``
+     - out
+     - one-cycle pulse in the cycle after the change is accepted
    * - ``changed_o``
      - out
      - one-cycle pulse in the cycle whose state is the first of the new list

@@ -60,6 +60,11 @@ Ports
      - core
      - preemption is active (``MM_STATUS.ACTIVE``) and the tx side is in
        service (``tx_active_o``)
+   * - ``gate_generation_i``
+     - core
+     - change generation of the port's gate engine (``GATE_GEN_W`` bits),
+       carried to the tx clock by a bundled-data crossing for the latest
+       start check
    * - ``irq_merge_o``
      - core
      - one-cycle pulse when ``MM_STATUS.VERIFY`` changes
@@ -649,13 +654,21 @@ replica time in the cycle in which it picks the copy for the wire, which is 8
 tx cycles (GMII) or one tx cycle (XGMII) before the edge that launches the
 copy's first data byte. The check applies to express copies and to the first
 fragment of preemptable copies. PAUSE frames carry no latest start, and a
-continuation fragment is never late. The copy is late when ``valid`` is set
-and either
+continuation fragment is never late. The copy is late when
 
-- the replica epoch differs from ``epoch``, or
-- the replica time is after the latest start: the replica seconds minus
-  ``sec``, modulo 4, is 1 or 2, or it is 0 and the replica nanoseconds are
-  greater than ``ns``.
+- its ``gen`` differs from the port's gate generation in the tx domain,
+  whatever ``valid`` says, or
+- ``valid`` is set and the replica epoch differs from ``epoch``, or
+- ``valid`` is set and the replica time is after the latest start: the
+  replica seconds minus ``sec``, modulo 4, is 1 or 2, or it is 0 and the
+  replica nanoseconds are greater than ``ns``.
+
+The gate generation of the tx domain follows ``gate_generation_i`` through
+a bundled-data crossing that is always busy, and takes a new value at most
+200 ns after it changes in the core domain. It is 0 after a tx reset until
+the first transfer arrives. The copies in flight at a tx reset are flushed,
+so a copy checked in that time carries the current generation and can only
+be found late needlessly.
 
 A late copy is not sent. Its remaining words are read from its lane and
 dropped, it returns a ``tx_record_t`` with ``sent`` = 0 and ``late`` = 1 at
