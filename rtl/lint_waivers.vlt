@@ -12,3 +12,7 @@ lint_off -rule SYNCASYNCNET
 lint_off -rule WIDTHTRUNC -file "*/egr/mtn_read_engine.sv"
 lint_off -rule WIDTHEXPAND -file "*/egr/mtn_scheduler.sv"
 lint_off -rule UNUSEDSIGNAL -file "*/egr/mtn_read_engine.sv" -match "*rd_word_lane_i*"
+
+// The close of a copy, kept for the overrun count, is a latest_start_t whose
+// gate generation stays zero and is never read.
+lint_off -rule UNUSEDSIGNAL -file "*/egr/mtn_tx_tracker*.sv" -match "*close*"

@@ -188,6 +188,9 @@ module mtn_psfp_gates
         .tbl_interval_o   (engine_tbl_interval[g]),
         .tbl_offset_o     (engine_tbl_offset[g]),
         .init_done_o      (engine_init_done[g]),
+        /* verilator lint_off PINCONNECTEMPTY */
+        .accepted_o       (),
+        /* verilator lint_on PINCONNECTEMPTY */
         .open_o           (open_bits),
         .remain_o         (remain),
         .hold_o           (hold),

@@ -38,6 +38,7 @@ module mtn_egress #(
     input  logic                  [  N_LINE_PORTS-1:0]           tx_active_i,
     input  logic                  [  N_LINE_PORTS-1:0]           preempt_active_i,
     output logic                  [  N_LINE_PORTS-1:0]           mm_hold_o,
+    output mtn_pkg::gate_gen_t    [  N_LINE_PORTS-1:0]           gate_generation_o,
     // Used only with EXTERNAL_GATES, where a testbench stands in for the gates.
     /* verilator lint_off UNUSEDSIGNAL */
     input  mtn_pkg::gate_status_t [  N_LINE_PORTS-1:0]           gate_status_i,
@@ -130,6 +131,7 @@ module mtn_egress #(
   if (EXTERNAL_GATES) begin : g_external_gates
     assign gate_status = gate_status_i;
     assign gate_enable = '1;
+    assign gate_generation_o = '0;
     mtn_gate_watch #(
         .N_LINE_PORTS(N_LINE_PORTS)
     ) u_watch (
@@ -158,6 +160,7 @@ module mtn_egress #(
         .gate_status_o(gate_status),
         .gate_runs_o  (gate_runs),
         .gate_enable_o(gate_enable),
+        .gate_generation_o(gate_generation_o),
         .irq_change_o (irq_gate_change_o)
     );
   end
@@ -275,6 +278,7 @@ module mtn_egress #(
       .gate_status_i     (gate_status),
       .gate_runs_i       (gate_runs),
       .gate_enable_i     (gate_enable),
+      .gate_generation_i (gate_generation_o),
       .preempt_active_i  (preempt_active_i),
       .port_blocked_i    (port_blocked),
       .projection_i      (lane_projection),

@@ -60,6 +60,7 @@ module mtn_gate_list #(
     output logic                     [        31:0]               tbl_offset_o,
     output logic                                                  init_done_o,
     // gate state
+    output logic                                                  accepted_o,
     output logic                     [ N_GATES-1:0]               open_o,
     output logic                     [ N_GATES-1:0][REMAIN_W-1:0] remain_o,
     output logic                                                  hold_o,
@@ -200,6 +201,7 @@ module mtn_gate_list #(
   );
 
   assign changed_o = switched;
+  assign accepted_o = accept_q;
   assign pending_o = pending_q;
   assign change_time_o = change_time_q;
   assign oper_base_o = slot_q[oper_slot].base;

@@ -25,7 +25,8 @@ module mtn_gates #(
     output logic                                     init_done_o,
     output mtn_pkg::gate_status_t [N_LINE_PORTS-1:0] gate_status_o,
     output mtn_pkg::gate_runs_t   [N_LINE_PORTS-1:0] gate_runs_o,
-    output logic                  [N_LINE_PORTS-1:0] gate_enable_o,  // GATE_CONTROL.ENABLE
+    output logic                  [N_LINE_PORTS-1:0] gate_enable_o,      // GATE_CONTROL.ENABLE
+    output mtn_pkg::gate_gen_t    [N_LINE_PORTS-1:0] gate_generation_o,
     output logic                                     irq_change_o
 );
 
@@ -76,6 +77,7 @@ module mtn_gates #(
   logic       [N_LINE_PORTS-1:0]                  pending;
   gate_time_t [N_LINE_PORTS-1:0]                  change_time;
   logic       [N_LINE_PORTS-1:0]                  changed;
+  logic       [N_LINE_PORTS-1:0]                  accepted;
   logic       [N_LINE_PORTS-1:0]                  running;
   gate_time_t [N_LINE_PORTS-1:0]                  oper_base;
   logic       [N_LINE_PORTS-1:0][           31:0] oper_cycle;
@@ -155,6 +157,7 @@ module mtn_gates #(
         .pending_o        (pending[p]),
         .change_time_o    (change_time[p]),
         .changed_o        (changed[p]),
+        .accepted_o       (accepted[p]),
         .running_o        (running[p]),
         .oper_base_o      (oper_base[p]),
         .oper_cycle_o     (oper_cycle[p]),
@@ -331,6 +334,19 @@ module mtn_gates #(
     end
   end
 
+  // CHANGE GENERATIONS
+  // Each accepted change marks the copies selected before it, which MAC tx
+  // then finds late.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gate_generation_o <= '0;
+    end else begin
+      for (int p = 0; p < N_LINE_PORTS; p++) begin
+        if (accepted[p]) gate_generation_o[p] <= gate_generation_o[p] + 1'b1;
+      end
+    end
+  end
+
   // RESPONSE
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -344,6 +360,7 @@ module mtn_gates #(
 
   `MTN_ASSERT(ReadyIsPulse, reg_rsp_o.ready |=> !reg_rsp_o.ready, clk_i, rst_ni)
   `MTN_ASSERT_HANDSHAKE(RequestHeld, reg_req_i.valid, reg_rsp_o.ready, reg_req_i, clk_i, rst_ni)
+  `MTN_COVER(GenerationAdvanced, |accepted, clk_i, rst_ni)
   `MTN_ASSERT(OneTableDone, $onehot0(table_done), clk_i, rst_ni)
   `MTN_ASSERT_NEVER(TableOverlap, tbl_req_i.valid && request_valid_q, clk_i, rst_ni)
 

@@ -42,6 +42,7 @@ module mtn_scheduler #(
     input mtn_pkg::gate_status_t [N_LINE_PORTS-1:0] gate_status_i,
     input mtn_pkg::gate_runs_t [N_LINE_PORTS-1:0] gate_runs_i,
     input logic [N_LINE_PORTS-1:0] gate_enable_i,
+    input mtn_pkg::gate_gen_t [N_LINE_PORTS-1:0] gate_generation_i,
     input logic [N_LINE_PORTS-1:0] preempt_active_i,
     input logic [NUM_PORTS-1:0] port_blocked_i,
     input logic [NUM_LINE_LANES-1:0][PROJ_W-1:0] projection_i,  // wire bytes per line lane
@@ -549,6 +550,7 @@ module mtn_scheduler #(
       .now_i         (now_i),
       .gate_status_i (gate_status_i),
       .gate_enable_i (gate_enable_i),
+      .gate_generation_i(gate_generation_i),
       .sel_valid_i   (sel_line),
       .sel_queue_i   (last_queue_q),
       .sel_lane_i    (last_lane_q),

@@ -23,6 +23,7 @@ module mtn_scheduler_latest #(
     /* verilator lint_on UNUSEDSIGNAL */
     input  mtn_pkg::gate_status_t [   N_LINE_PORTS-1:0]  gate_status_i,
     input  logic                  [   N_LINE_PORTS-1:0]  gate_enable_i,
+    input  mtn_pkg::gate_gen_t    [   N_LINE_PORTS-1:0]  gate_generation_i,
     // the line copy selected in the cycle before
     input  logic                                         sel_valid_i,
     input  logic                  [        QUEUE_W-1:0]  sel_queue_i,
@@ -60,13 +61,14 @@ module mtn_scheduler_latest #(
   // less a second are formed side by side, so the carry into the seconds
   // costs no second adder in series.
   function automatic mtn_pkg::latest_start_t time_after(
-      logic bounded, logic [mtn_pkg::EPOCH_W-1:0] epoch, logic [1:0] sec,
-      logic [mtn_pkg::NS_W-1:0] ns, logic [30:0] offset);
+      mtn_pkg::gate_gen_t gen, logic bounded, logic [mtn_pkg::EPOCH_W-1:0] epoch,
+      logic [1:0] sec, logic [mtn_pkg::NS_W-1:0] ns, logic [30:0] offset);
     mtn_pkg::latest_start_t result;
     logic [29:0] sum;  // below 2^30, since the offset is below 2^25
     logic [30:0] wrapped;
     sum = ns + 30'(offset);
     wrapped = 31'(ns) + offset - 31'(NS_PER_SEC);
+    result.gen = gen;
     result.valid = bounded;
     result.epoch = epoch;
     if (!wrapped[30]) begin
@@ -93,6 +95,7 @@ module mtn_scheduler_latest #(
   logic [mtn_pkg::NS_W-1:0]    lat1_now_ns_q;
   logic [1:0]                  lat1_now_sec_q;
   logic [mtn_pkg::EPOCH_W-1:0] lat1_now_epoch_q;
+  mtn_pkg::gate_gen_t          lat1_gen_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -107,6 +110,7 @@ module mtn_scheduler_latest #(
       lat1_now_ns_q    <= '0;
       lat1_now_sec_q   <= '0;
       lat1_now_epoch_q <= '0;
+      lat1_gen_q       <= '0;
     end else begin
       lat1_valid_q <= sel_valid_i;
       if (sel_valid_i) begin
@@ -133,6 +137,7 @@ module mtn_scheduler_latest #(
         lat1_now_ns_q    <= now_i.ns;
         lat1_now_sec_q   <= now_i.sec[1:0];
         lat1_now_epoch_q <= now_i.epoch;
+        lat1_gen_q       <= gate_generation_i[p];
       end
     end
   end
@@ -159,10 +164,20 @@ module mtn_scheduler_latest #(
         lat2_queue_q <= lat1_queue_q;
         lat2_lane_q <= lat1_lane_q;
         lat2_latest_q <= time_after(
-            lat1_gated_q, lat1_now_epoch_q, lat1_now_sec_q, lat1_now_ns_q, 31'(lat1_offset_q)
+            lat1_gen_q,
+            lat1_gated_q,
+            lat1_now_epoch_q,
+            lat1_now_sec_q,
+            lat1_now_ns_q,
+            31'(lat1_offset_q)
         );
         lat2_close_q <= time_after(
-            lat1_limited_q, lat1_now_epoch_q, lat1_now_sec_q, lat1_now_ns_q, 31'(lat1_remain_q)
+            '0,
+            lat1_limited_q,
+            lat1_now_epoch_q,
+            lat1_now_sec_q,
+            lat1_now_ns_q,
+            31'(lat1_remain_q)
         );
         lat2_chain_q <= lat1_chain_q;
       end
@@ -171,20 +186,22 @@ module mtn_scheduler_latest #(
 
   // CHAIN
   // A copy behind another copy of its queue in flight takes that copy's
-  // latest start when it is earlier, so that a late copy is never passed.
+  // latest start when it is earlier or of an older gate generation, so that
+  // a late copy is never passed.
   mtn_pkg::latest_start_t [NUM_LINE_QUEUES-1:0] last_latest_q;
   mtn_pkg::latest_start_t                       chained_latest;
 
   always_comb begin
     chained_latest = lat2_latest_q;
-    if (lat2_chain_q && last_latest_q[lat2_queue_q].valid &&
+    if (lat2_chain_q && ((last_latest_q[lat2_queue_q].gen != lat2_latest_q.gen) ||
+        last_latest_q[lat2_queue_q].valid &&
         (!lat2_latest_q.valid || (last_latest_q[lat2_queue_q].epoch != lat2_latest_q.epoch) ||
          after(
             lat2_latest_q.sec,
             lat2_latest_q.ns,
             last_latest_q[lat2_queue_q].sec,
             last_latest_q[lat2_queue_q].ns
-        ))) begin
+        )))) begin
       chained_latest = last_latest_q[lat2_queue_q];
     end
   end
@@ -208,9 +225,10 @@ module mtn_scheduler_latest #(
   end
 
   // PASSED LATEST STARTS
-  // A queue whose last copy in flight can no longer start in time waits for
-  // that copy's outcome, so that no new copy inherits a latest start that
-  // has passed. The margin covers the age of the flag and the selection.
+  // A queue whose last copy in flight can no longer start in time, or
+  // belongs to an earlier gate generation, waits for that copy's outcome, so
+  // that no new copy inherits a latest start that has passed. The margin
+  // covers the age of the flag and the selection.
   logic [mtn_pkg::NS_W-1:0] soon_ns;
   logic [1:0]               soon_sec;
 
@@ -231,9 +249,11 @@ module mtn_scheduler_latest #(
       passed_o <= '0;
     end else begin
       for (int q = 0; q < NUM_LINE_QUEUES; q++) begin
-        passed_o[q] <= inflight_i[q] && last_latest_q[q].valid &&
-            ((last_latest_q[q].epoch != now_i.epoch) ||
-             !after(last_latest_q[q].sec, last_latest_q[q].ns, soon_sec, soon_ns));
+        passed_o[q] <= inflight_i[q] &&
+            ((last_latest_q[q].gen != gate_generation_i[q >> mtn_pkg::CLASS_W]) ||
+             last_latest_q[q].valid &&
+             ((last_latest_q[q].epoch != now_i.epoch) ||
+              !after(last_latest_q[q].sec, last_latest_q[q].ns, soon_sec, soon_ns)));
       end
     end
   end

@@ -27,6 +27,7 @@ module mtn_gmii_tx
     input  tx_word_t      [      1:0] word_i,
     input  logic          [LEN_W-1:0] preempt_length_i,   // with the preemptable sof word
     input  latest_start_t [      1:0] latest_i,
+    input  gate_gen_t                 generation_i,       // gate generation of the port
     output logic          [      1:0] word_ready_o,
     output logic          [      7:0] txd_o,
     output logic                      tx_en_o,
@@ -132,8 +133,8 @@ module mtn_gmii_tx
   logic [LEN_W-1:0] min_data;
 
   // Both streams are checked at once, so the stream choice only selects
-  assign late[0] = is_late(latest_q[0], time_i);
-  assign late[1] = is_late(latest_q[1], time_i);
+  assign late[0] = is_late(latest_q[0], time_i, generation_i);
+  assign late[1] = is_late(latest_q[1], time_i, generation_i);
 
   assign express_waiting = word_valid_q[0] && word_q[0].sof && !drain_q[0]
       && (word_q[0].internal || start_allowed_i);

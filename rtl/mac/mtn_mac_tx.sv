@@ -26,6 +26,7 @@ module mtn_mac_tx
     input logic core_alive_i,  // core side in service, lanes flushed since it left
     // MAC merge
     input logic hold_i,  // synchronized hold request of the scheduler
+    input gate_gen_t gate_generation_i,
     input mm_rx_verify_t rx_verify_i,  // pulses, already in this domain
     output mm_status_t merge_status_o,
     // tx lane FIFOs, index 0 express
@@ -293,6 +294,7 @@ module mtn_mac_tx
         .word_i           (edited_word),
         .preempt_length_i (edited_length[1]),
         .latest_i         (edited_latest),
+        .generation_i     (gate_generation_i),
         .word_ready_o     (edited_ready),
         .txd_o            (xgmii_txd_o),
         .txc_o            (xgmii_txc_o),
@@ -323,6 +325,7 @@ module mtn_mac_tx
         .word_i           (edited_word),
         .preempt_length_i (edited_length[1]),
         .latest_i         (edited_latest),
+        .generation_i     (gate_generation_i),
         .word_ready_o     (edited_ready),
         .txd_o            (gmii_txd_o),
         .tx_en_o          (gmii_tx_en_o),

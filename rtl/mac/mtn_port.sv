@@ -29,6 +29,7 @@ module mtn_port
     input  logic        [CELL_W:0]                          buffer_use_i,
     output logic                                            irq_error_o,
     input  logic                                            mm_hold_i,
+    input  gate_gen_t                                       gate_generation_i,
     output logic                                            preempt_active_o,
     output logic                                            irq_merge_o,
     output logic        [     1:0]                          rx_valid_o,
@@ -461,6 +462,25 @@ module mtn_port
       .q_o   (tx_hold)
   );
 
+  // GATE GENERATION
+  // Sent again and again, so a new generation reaches MAC tx within about
+  // two round trips of the crossing.
+  gate_gen_t tx_gate_generation;
+
+  mtn_bundle_sync #(
+      .WIDTH(GATE_GEN_W)
+  ) u_generation_sync (
+      .src_clk_i  (clk_i),
+      .src_rst_ni (rst_ni),
+      .src_valid_i(1'b1),
+      .src_data_i (gate_generation_i),
+      .src_ready_o(),
+      .dst_clk_i  (tx_clk_i),
+      .dst_rst_ni (tx_rst_ni),
+      .dst_valid_o(),
+      .dst_data_o (tx_gate_generation)
+  );
+
   mtn_pulse_sync u_verify_sync (
       .src_clk_i  (rx_clk_i),
       .src_rst_ni (rx_rst_ni),
@@ -554,6 +574,7 @@ module mtn_port
       .time_valid_i           (tx_time_valid),
       .core_alive_i           (core_alive),
       .hold_i                 (tx_hold),
+      .gate_generation_i      (tx_gate_generation),
       .rx_verify_i            (tx_merge_verify),
       .merge_status_o         (tx_merge_status),
       .lane_valid_i           (tx_lane_valid),

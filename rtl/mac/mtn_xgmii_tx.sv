@@ -29,6 +29,7 @@ module mtn_xgmii_tx
     input  tx_word_t      [      1:0] word_i,
     input  logic          [LEN_W-1:0] preempt_length_i,   // with the preemptable sof word
     input  latest_start_t [      1:0] latest_i,
+    input  gate_gen_t                 generation_i,       // gate generation of the port
     output logic          [      1:0] word_ready_o,
     output logic          [     63:0] txd_o,
     output logic          [      7:0] txc_o,
@@ -171,8 +172,8 @@ module mtn_xgmii_tx
   logic [1:0] late;
 
   // Both streams are checked at once, so the stream choice only selects
-  assign late[0] = is_late(latest_q[0], time_i);
-  assign late[1] = is_late(latest_q[1], time_i);
+  assign late[0] = is_late(latest_q[0], time_i, generation_i);
+  assign late[1] = is_late(latest_q[1], time_i, generation_i);
 
   assign line_free = (state_q == IDLE) && (gap_q == '0) && !local_fault_i && !remote_fault_i
       && !flush_i && !cut_q;

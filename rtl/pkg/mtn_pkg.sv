@@ -165,11 +165,19 @@ package mtn_pkg;
 
   localparam int unsigned LANE_WORD_W = $bits(lane_word_t);
 
+  // Change generation of a port's gate engine, advanced by each accepted
+  // change. It takes a value again no sooner than 27 ms later, past the
+  // reach of any latest start.
+  localparam int unsigned GATE_GEN_W = 15;
+  typedef logic [GATE_GEN_W-1:0] gate_gen_t;
+
   // Latest start of a copy on the wire, in the side field of the copy's
-  // second word. The copy is late when the tx replica's time has passed it or
-  // the replica's epoch differs. Copies are never selected a second or more
-  // ahead of their latest start, so two bits of seconds tell the order.
+  // second word. The copy is late when its generation is not the port's, or
+  // when the tx replica's time has passed it or the replica's epoch differs.
+  // Copies are never selected a second or more ahead of their latest start,
+  // so two bits of seconds tell the order.
   typedef struct packed {
+    gate_gen_t          gen;  // gate generation at the selection
     logic               valid;  // 0: no limit
     logic [EPOCH_W-1:0] epoch;
     logic [1:0]         sec;

@@ -149,6 +149,7 @@ module mtn_switch_core
   logic       [N_LINE_PORTS-1:0][CELL_W:0]     port_use;
   logic       [N_LINE_PORTS-1:0]               port_irq_error;
   logic       [N_LINE_PORTS-1:0]               mm_hold;
+  gate_gen_t  [N_LINE_PORTS-1:0]               gate_generation;
   logic       [N_LINE_PORTS-1:0]               preempt_active;
   logic       [N_LINE_PORTS-1:0]               port_irq_merge;
 
@@ -230,6 +231,7 @@ module mtn_switch_core
       .buffer_use_i (port_use[p]),
       .irq_error_o  (port_irq_error[p]),
       .mm_hold_i    (mm_hold[p]),
+      .gate_generation_i(gate_generation[p]),
       .preempt_active_o(preempt_active[p]),
       .irq_merge_o  (port_irq_merge[p]),
       .rx_valid_o   (lane_valid[2*p+:2]),
@@ -440,6 +442,7 @@ module mtn_switch_core
     .tx_active_i    (tx_active),
     .preempt_active_i(preempt_active),
     .mm_hold_o      (mm_hold),
+    .gate_generation_o(gate_generation),
     .gate_status_i  ('0),
     .tx_flush_i     (tx_flush),
     .tx_written_valid_i(tx_written_valid),
