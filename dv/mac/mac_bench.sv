@@ -70,6 +70,7 @@ module mac_bench #(
   logic       [CELL_W:0]                          buffer_use = '0;
   logic                                           irq_error;
   logic                                           mm_hold = 1'b0;
+  gate_gen_t                                      gate_generation = '0;
   logic                                           preempt_active;
   logic                                           irq_merge;
   logic       [     1:0]                          rx_valid;
@@ -2194,8 +2195,8 @@ module mac_bench #(
     latest_start_t future;
     set_merge(1, 1, 0);
     keep_edit = '0;
-    past = '{valid: 1'b1, epoch: '0, sec: '0, ns: 30'($realtime / 1ns) - 30'd200};
-    future = '{valid: 1'b1, epoch: '0, sec: '0, ns: 30'($realtime / 1ns) + 30'd200000};
+    past = '{gen: '0, valid: 1'b1, epoch: '0, sec: '0, ns: 30'($realtime / 1ns) - 30'd200};
+    future = '{gen: '0, valid: 1'b1, epoch: '0, sec: '0, ns: 30'($realtime / 1ns) + 30'd200000};
     records.delete();
     first = wire_log.size();
     send_tx(make_frame(300, 16'h0800), keep_edit, 0, 0, past);
@@ -2221,6 +2222,34 @@ module mac_bench #(
     send_tx(make_frame(200, 16'h0800), keep_edit, 0, 1, future);
     send_tx(make_frame(200, 16'h0800), keep_edit, 1, 1, future);
     wait_tx_done();
+    // A copy of an older gate generation is late on either lane, bounded or
+    // not, and one of the new generation goes out
+    records.delete();
+    first = wire_log.size();
+    @(posedge clk) gate_generation <= 15'd1;
+    repeat (200) @(posedge clk);
+    future = '{gen: '0, valid: 1'b1, epoch: '0, sec: '0, ns: 30'($realtime / 1ns) + 30'd200000};
+    past = '0;
+    send_tx(make_frame(200, 16'h0800), keep_edit, 0, 0, future);
+    send_tx(make_frame(200, 16'h0800), keep_edit, 1, 0, past);
+    repeat (300) @(posedge clk);
+    if (records.size() != 2) fail($sformatf("%0d records for two copies of an old generation",
+                                            records.size()));
+    else begin
+      foreach (records[index]) begin
+        if (records[index].sent || !records[index].late)
+          fail("copy of an old gate generation not late");
+      end
+    end
+    if (wire_log.size() != first || tx_collecting) fail("copy of an old gate generation sent");
+    records.delete();
+    future.gen = 15'd1;
+    past.gen = 15'd1;
+    send_tx(make_frame(200, 16'h0800), keep_edit, 0, 1, future);
+    send_tx(make_frame(200, 16'h0800), keep_edit, 1, 1, past);
+    wait_tx_done();
+    @(posedge clk) gate_generation <= '0;
+    repeat (200) @(posedge clk);
     set_merge(0, 0, 0);
     wait_active(0, "preemption off");
   endtask

@@ -55,6 +55,7 @@ module mm_loop_bench #(
   logic                                       irq_error;
   logic       [CELL_W:0]                      buffer_use = '0;
   logic                                       mm_hold = 1'b0;
+  gate_gen_t                                  gate_generation = '0;
   logic       [ 1:0]                          rx_ready = 2'b11;
   logic                                       txrec_ready = 1'b1;
   logic                                       tx_written_valid;

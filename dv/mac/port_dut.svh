@@ -14,6 +14,7 @@
       .buffer_use_i      (buffer_use),
       .irq_error_o       (irq_error),
       .mm_hold_i         (mm_hold),
+      .gate_generation_i (gate_generation),
       .preempt_active_o  (preempt_active),
       .irq_merge_o       (irq_merge),
       .rx_valid_o        (rx_valid),

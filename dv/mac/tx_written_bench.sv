@@ -54,6 +54,7 @@ module tx_written_bench #(
   logic                                           irq_error;
   logic       [CELL_W:0]                          buffer_use = '0;
   logic                                           mm_hold = 1'b0;
+  gate_gen_t                                      gate_generation = '0;
   logic       [     1:0]                          rx_ready = 2'b11;
   logic       [     7:0]                          gmii_rxd = '0;
   logic                                           gmii_rx_dv = 1'b0;
@@ -249,7 +250,7 @@ module tx_written_bench #(
       if (word.sof) word.side = 64'(edit);
       // A latest start in another epoch is late whatever the time
       if (late && word_index == 1)
-        word.side = 64'(latest_start_t'{valid: 1'b1, epoch: '1, sec: '0, ns: '0});
+        word.side = 64'(latest_start_t'{gen: '0, valid: 1'b1, epoch: '1, sec: '0, ns: '0});
       tx_queue[lane].push_back('{word: word, id: id});
     end
     copies[id] = info_of(lane, length);

@@ -23,6 +23,7 @@ module mm_port
       .buffer_use_i    (buffer_use_i),
       .irq_error_o     (irq_error_o),
       .mm_hold_i       (mm_hold_i),
+      .gate_generation_i('0),
       .preempt_active_o(preempt_active_o),
       .irq_merge_o     (irq_merge_o),
       .rx_valid_o      (rx_valid_o),
