@@ -287,8 +287,8 @@ is 0 after a core reset and wraps. It advances by one when the engine accepts
 a change and at no other time. A request that is refused, at once or at its
 acceptance, or that a step or the enable cancels before its acceptance,
 leaves it as it was. ``mtn_gates`` gives it as ``gate_generation_o[p]``,
-which shows the new value from the second cycle after the acceptance, that
-is 302 cycles after t0. A request is taken only when the preparation of the
+a register that shows the new value from the cycle 300 cycles after t0. A
+request is taken only when the preparation of the
 previous one has ended, so two acceptances lie at least 300 cycles (833 ns)
 apart, and the generation comes back to a value no sooner than 2^15 x 300
 cycles (27 ms) after it left it. The scheduler and MAC tx use it to find the
@@ -601,7 +601,8 @@ acceptance time (1,000 ns) are ``MARGIN_NS`` and ``ACCEPT_NS`` of
      - ConfigChangeTime of the last accepted change
    * - ``accepted_o``
      - out
-     - one-cycle pulse in the cycle after the change is accepted
+     - one-cycle pulse when a change is accepted, 299 cycles after
+       ``change_i``
    * - ``changed_o``
      - out
      - one-cycle pulse in the cycle whose state is the first of the new list
