@@ -17,7 +17,8 @@ module sched_link_model #(
     input  logic                           txrec_ready_i,
     input  logic                           preempt_active_i,
     input  logic                           hold_i,
-    input  int unsigned                    force_late_percent_i
+    input  int unsigned                    force_late_percent_i,
+    input  mtn_pkg::gate_gen_t             gate_generation_i
 );
 
   import mtn_pkg::*;
@@ -26,6 +27,7 @@ module sched_link_model #(
 
   localparam int unsigned LAST_FRAGMENT = 64;  // shortest last fragment with its FCS
   localparam int unsigned HOLD_DELAY = 6;  // core cycles of the hold synchronizer
+  localparam int unsigned GENERATION_DELAY = 36;  // crossing of the gate generation, 100 ns
   localparam longint REQUEST_BLIND_CYCLES = 1300;  // preemptable path bound and the read
   localparam int unsigned PREAMBLE = 8;
   localparam int unsigned IFG = 12;
@@ -44,6 +46,8 @@ module sched_link_model #(
 
   entry_t fifo[2][$];
   logic [HOLD_DELAY-1:0] hold_sync;
+  gate_gen_t generation_sync[GENERATION_DELAY];
+  gate_gen_t generation;  // the port's gate generation as MAC tx holds it
   logic hold;
   tx_record_t records[$];
 
@@ -122,8 +126,8 @@ module sched_link_model #(
     // The MAC compares the latest start with its time at the pick, 8 byte
     // times before the first data byte.
     sfd_ns = master_ns + longint'(real'(PREAMBLE) * byte_ns[PORT]);
-    late = copies[id].latest.valid &&
-        ((copies[id].latest.epoch != epoch) || (master_ns > copies[id].latest_ns));
+    late = (copies[id].latest.gen != generation) || (copies[id].latest.valid &&
+        ((copies[id].latest.epoch != epoch) || (master_ns > copies[id].latest_ns)));
     // A forced late copy stands for a MAC that found its time past the
     // latest start. Later copies of the class selected before the scheduler
     // took the return (their words may reach the lane up to a path bound
@@ -231,9 +235,10 @@ module sched_link_model #(
     close = gates[PORT].last_close[tclass];
     end_checks++;
     if (step_window || last_step_ns > copies[id].start_ns - 100) return;
-    // A copy selected before a change request knows nothing of the close
-    // that the new list brings.
-    if (copies[id].lane_ns < change_write_ns[PORT] + path_ns(PORT, l == 1) + 100 &&
+    // A copy selected before a change was accepted and started before the
+    // new gate generation reached MAC tx (1,200 ns after the request at the
+    // latest) may run into the close that the new list brings.
+    if (copies[id].start_ns < change_write_ns[PORT] + 1_200 + 100 &&
         close > change_write_ns[PORT])
       return;
     if (close <= copies[id].start_ns) begin
@@ -355,7 +360,7 @@ module sched_link_model #(
             int unsigned   id;
             id = push_id[l];
             latest = latest_start_t'(word.side[$bits(latest_start_t)-1:0]);
-            if (word.side[63:$bits(latest_start_t)] != '0)
+            if ((word.side >> $bits(latest_start_t)) != '0)
               fail($sformatf("copy %0d: side bits above the latest start", id));
             copies[id].latest = latest;
             copies[id].latest_ns = latest.valid ? latest_to_ns(latest) : NEVER;
@@ -421,6 +426,8 @@ module sched_link_model #(
       gap_left = 0.0;
       hold_sync = '0;
       hold = 1'b0;
+      foreach (generation_sync[k]) generation_sync[k] = '0;
+      generation = '0;
       for (int c = 0; c < NUM_CLASSES; c++) begin
         forced_at[c] = -NEVER;
         forced_latest[c] = -NEVER;
@@ -429,6 +436,9 @@ module sched_link_model #(
       end
     end else begin
       hold_sync = {hold_sync[HOLD_DELAY-2:0], hold_i};
+      generation = generation_sync[GENERATION_DELAY-1];
+      for (int k = GENERATION_DELAY - 1; k > 0; k--) generation_sync[k] = generation_sync[k-1];
+      generation_sync[0] = gate_generation_i;
       hold = hold_sync[HOLD_DELAY-1] && preempt_active_i;
       // pushes
       for (int l = 0; l < 2; l++) begin
