@@ -40,6 +40,10 @@ the sections below, the egress unit has these ports for the gates.
    * - ``irq_gate_change_o``
      - out
      - one-cycle pulse when a gate configuration change took effect
+   * - ``gate_generation_o[p]``
+     - out
+     - change generation of port p's gate engine (``GATE_GEN_W`` bits, see
+       latest start), for MAC tx. Zero with ``EXTERNAL_GATES``
    * - ``gate_status_i[p]``
      - in
      - used only when the parameter ``EXTERNAL_GATES`` is set, in which
@@ -50,7 +54,8 @@ the sections below, the egress unit has these ports for the gates.
        open when that is longer, each from its first to its last open cycle
        on the master time. Windows that a step crosses are not counted, and a
        class with fewer than two whole windows seen drops no copy for its
-       window
+       window. Every line port then counts as a port whose gates are
+       enabled for the latest start
 
 Queues
 ------
@@ -103,7 +108,8 @@ eligible:
   ports only),
 * its shaper is disabled or its credit is zero or more,
 * its queue has no copy in flight whose latest start has passed or will
-  pass within 16 ns (see latest start),
+  pass within 16 ns, or whose generation is not that of its port (see
+  latest start),
 * its port is in service, which means that the port's tx side is active
   and no tx reset of the port is still being cleaned up,
 * no copy was selected on the port in the five cycles before, so that the
@@ -114,8 +120,9 @@ eligible:
 
 One copy is selected per cycle. Lanes are served round robin, express
 lanes before preemptable lanes and the host lane last. The copy is active
-on its lane in the cycle after the selection. A head copy that is too long for its gate is dropped in a cycle in
-which no lane selects (see copies too long for their window).
+on its lane in the cycle after the selection. A head copy that is too long
+for its gate is dropped in a cycle in which no lane selects (see copies too
+long for their window).
 
 A class should be moved to the other lane only while its port is idle. A
 copy already active on the old lane is still sent there, so the next copy of
@@ -208,21 +215,89 @@ With now the master time and ``remain`` the gate status of the cycle after
 the selection, the latest start is now + max(0, remain + S - t(N) - 8) ns,
 with S = 96 at 1 Gb/s and 9 at 10 Gb/s (the IFG part of N, rounded down).
 The nanoseconds carry into the seconds at 10^9, the seconds field keeps
-their two low bits and the epoch is that of now. ``valid`` is 0 when
-``remain`` is all ones.
+their two low bits and the epoch is that of now.
+
+``valid`` is set for every copy selected on a port whose gates are enabled
+(``GATE_CONTROL.ENABLE``), and clear on a port whose gates are disabled.
+When ``remain`` is all ones, no close is due within 2^24 - 1 ns, and the
+copy takes the saturated bound, the sum above with ``remain`` counted as
+2^24 - 1. So a copy of a class open in every entry, of a class whose close
+lies further away, or of a port whose gates follow ``ADMIN_GATE_STATES``
+is bounded too, and comes back late if it waits past the bound. The value
+is taken at the selection.
+
+The latest start also carries ``gen``, the change generation of the port
+(``gate_generation_o[p]``, see configuration change in the section on
+scheduled gates) in the same cycle as ``remain``. MAC tx holds the
+generation of its port too and finds late every copy whose ``gen`` differs
+from it, whatever ``valid`` says. The generation advances when the gate
+engine accepts a change, 300 cycles after the request, so every copy
+selected before the acceptance that MAC tx has not started when the new
+generation reaches it comes back late, as at a step below, and is admitted
+again against the gate status as it then is. This covers the copies that
+need it, those whose ``remain`` was read before the change showed in it,
+whose latest start was taken from the old list alone and may lie past Tc, for
+example a copy of a class open in every entry of the old list that the new
+list closes at Tc. Copies selected during the 300 cycles of the preparation
+come back as well, although their latest start already counts the earliest
+change time. A copy selected after the acceptance carries the new
+generation and a latest start bounded by Tc or by the close in the new list,
+and is not affected.
+
+The new generation reaches MAC tx at most 200 ns after the acceptance
+(a bundled-data crossing), so a copy of the old generation that MAC tx
+still starts does so before t0 + 1,200 ns, more than 2,800 ns before Tc,
+while the old list is in force and its latest start holds. Such a frame can
+still be on the wire at Tc, like a frame that started before the request,
+and ``TX_OVERRUN`` counts it if its bytes pass its close. A change refused
+at its acceptance, or cancelled by a step or the enable before it, does not
+advance the generation, because the old list stays in force and the latest
+starts taken from it still hold (with the gates disabled every class is
+open). A change dropped with the enable after its acceptance has advanced
+it, and its copies come back needlessly but safely. A step while a change
+is pending makes every copy in flight late by its epoch anyway.
+
+The generation wraps at 2^15, and comes back to a value no sooner than
+27 ms after it left it, which is longer than any latest start lies ahead of
+its selection (2^24 ns). A copy with ``valid`` set is therefore found late
+either by its generation or by its latest start. A copy selected while its
+port's gates were disabled has no latest start, and is found by its
+generation only within 32,767 accepted changes after its selection.
+
+A step of the time changes the epoch of the master time and of the MAC's
+replica at the step edge, and MAC tx finds a copy of another epoch late.
+So every copy that a step finds in flight, and that MAC tx has not started
+yet, is late at its check after the step and comes back, whether the step
+goes forward or back and whatever its latest start:
+
+* At a step forward, a close that lay far ahead at the selection may now be
+  near or past. The copy returns instead of starting with its class closed.
+* At a step back, the latest start of the old time would lie later at the
+  new time than the close it was taken from. The copy returns instead of
+  starting on that stale bound.
+
+A returned copy is admitted again against the gate status at the new time,
+and takes a latest start of the new epoch when it is selected. A copy that
+MAC tx has started before the step (the first fragment of a preemptable
+copy) is not affected. During the step lead ``remain`` already counts the
+step as a close (see the section on scheduled gates), so a copy selected
+then is admitted only if it can start before the step, and one that does
+not is returned as above.
 
 When an earlier copy of the same queue is still in flight (selected, with
-no tx record or drop yet), the copy takes the earlier copy's latest start
-instead of its own if that is earlier, or if its own is not valid or has
-another epoch. "Earlier" is decided as MAC tx decides "after", with the
+no tx record or drop yet), the copy takes the earlier copy's latest start,
+its ``gen`` included, instead of its own if the two ``gen`` differ, or if
+the earlier one is valid and is earlier than its own, or its own is not
+valid or has another epoch. "Earlier" is decided as MAC tx decides "after", with the
 seconds compared modulo 4. So if a copy is late, every later copy of its
 queue already on its way is late too, and no copy of a queue passes
 another.
 
 A copy never takes a latest start that has already passed. The scheduler
 keeps the latest start of the last copy selected from each queue, and while
-a copy of the queue is in flight and that value is valid and of another
-epoch than now, or less than 16 ns after now, the class is not eligible.
+a copy of the queue is in flight and that value has another ``gen`` than
+the port's generation now, or is valid and of another epoch than now, or
+less than 16 ns after now, the class is not eligible.
 It becomes eligible again with the outcome of its copies in flight, so the
 next copy is selected with a latest start of its own.
 
@@ -282,18 +357,33 @@ either list waits for it, and a copy that fits none goes at once. A copy of
 a preemptable class that is open only while the hold is set has a
 ``free_window`` of 0 and is dropped.
 
-With ``windows_known`` clear (no list runs with a valid run table, or the
-gates are disabled) no copy is dropped for its window. Software sets no
-window count.
+With ``windows_known`` clear (no list runs with a valid run table, the
+table of a pending list is being built, or the gates are disabled) no copy
+is dropped for its window. Software sets no window count. A copy that fits
+a window of the new list only therefore waits while the new table is
+built, and is then judged against both lists. A copy that fits neither
+list is dropped once the table is valid.
 
 A head copy whose wire length is above the ``MAX_SDU`` of its queue (when
 not zero) is dropped the same way.
 
+The rule applies to the head of a class as selection sees it (see lanes
+and selection). A copy that came back late is the head of its class while
+it is at the front of its class's returned copies and no other copy of its
+queue is in flight, and it is judged from then on like the head of a
+queue, with the same settling time. A returned copy behind the front is
+not a head, and is judged when it reaches the front.
+
+A head copy that the rule drops is taken in the first cycle, from the one
+in which its flag is current, in which no lane selects and the drop path
+has room. Among several such heads, the one of the lowest port and class
+goes first. The drop never waits for a window, a change or a step.
+
 A dropped copy is taken from its queue, or from the front of its class's
-returned copies when it came back late, in a cycle in which no lane selects.
-It gives one ``STAT_EGRESS_DROP`` event with reason ``DROP_TOO_LONG`` and
-one release, and counts in ``DROPPED`` and ``TOO_LONG`` of its port. It is
-not in the projection and is not charged.
+returned copies when it came back late. It gives one ``STAT_EGRESS_DROP``
+event with reason ``DROP_TOO_LONG`` and one release, and counts in
+``DROPPED`` and ``TOO_LONG`` of its port. It is not in the projection and
+is not charged.
 
 Credit-based shaper
 -------------------

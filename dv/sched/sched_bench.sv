@@ -81,7 +81,8 @@ module sched_bench #(
   end
 
   // Steps the master time by offset ns at a lead after now.
-  task automatic step_time(longint offset);
+  // With to_time set, offset is the time that the step lands on.
+  task automatic step_time(longint offset, bit to_time = 1'b0);
     bit settled;
     while (step_pending) @(posedge clk);
     // a step pending while a change is prepared cancels the change
@@ -91,7 +92,7 @@ module sched_bench #(
       if (!settled) @(posedge clk);
     end while (!settled);
     step_at = master_ns + STEP_LEAD;
-    step_offset = offset;
+    step_offset = to_time ? offset - step_at : offset;
     step_pending = 1'b1;
     step_window = 1'b1;
     step_command_cycle = cycle;
@@ -118,6 +119,7 @@ module sched_bench #(
   logic [2*N_LINE-1:0][5:0] txl_space;
   logic [N_LINE-1:0] preempt_active = '0;
   logic [N_LINE-1:0] mm_hold;
+  gate_gen_t [N_LINE-1:0] gate_generation;
   logic [N_LINE-1:0] txrec_valid;
   tx_record_t [N_LINE-1:0] txrec;
   logic [N_LINE-1:0] txrec_ready;
@@ -173,6 +175,7 @@ module sched_bench #(
       .tx_active_i      ('1),
       .preempt_active_i (preempt_active),
       .mm_hold_o        (mm_hold),
+      .gate_generation_o(gate_generation),
       .gate_status_i    (gate_status),
       .tx_flush_i       ('0),
       .tx_written_valid_i(1'b0),
@@ -228,7 +231,8 @@ module sched_bench #(
         .txrec_ready_i       (txrec_ready[p]),
         .preempt_active_i    (preempt_active[p]),
         .hold_i              (mm_hold[p]),
-        .force_late_percent_i(force_late_percent)
+        .force_late_percent_i(force_late_percent),
+        .gate_generation_i   (gate_generation[p])
     );
   end
 
@@ -243,6 +247,7 @@ module sched_bench #(
   // Time until class c of port p may close, as the scheduler must see it
   function automatic longint remain_limit(int p, int c);
     longint limit;
+    if (!gates[p].enabled) return NEVER;
     if (!gates[p].gates[c]) return 0;
     if (cache_dirty[p]) begin
       for (int k = 0; k < NUM_CLASSES; k++) begin
@@ -281,10 +286,14 @@ module sched_bench #(
   // the DUT took at the edge before. A change may land one cycle either side.
   gate_status_t [N_LINE-1:0] observed;
 
+  gate_runs_t [N_LINE-1:0] observed_runs;
+
   if (EXTERNAL) begin : g_observe_external
     assign observed = gate_status;
+    assign observed_runs = '0;
   end else begin : g_observe_gates
     assign observed = dut.g_gates.u_gates.gate_status_o;
+    assign observed_runs = dut.g_gates.u_gates.gate_runs_o;
   end
 
   logic [N_LINE-1:0][NUM_CLASSES-1:0] model_previous;
@@ -556,7 +565,9 @@ module sched_bench #(
           check_gates(p);
           check_hold(p);
           if (cycle % 16 == p) check_remain(p);
+          if (dense_hold[p]) check_hold_exact(p);
         end
+        if (!EXTERNAL && cycle % 64 == 40) check_runs();
       end
 
       // time of the next cycle
@@ -686,6 +697,11 @@ module sched_bench #(
     info.returned_ns = -NEVER;
     info.start_ns = 0;
     info.end_ns = 0;
+    info.force_late = 0;
+    info.selected = 1'b0;
+    info.fragments = 0;
+    info.offered_cycle = cycle;
+    info.dropped_cycle = -1;
     copies[id] = info;
     order[port][tclass].push_back(id);
     outstanding++;
@@ -737,6 +753,15 @@ module sched_bench #(
         if (sev.reason == DROP_TOO_LONG) begin
           too_long_count++;
           too_long_of[copies[id].port]++;
+          copies[id].dropped_cycle = cycle;
+          // Older copies of the queue still waiting here have been selected,
+          // although their read may not have started yet.
+          foreach (order[copies[id].port][copies[id].tclass][i]) begin
+            int unsigned older;
+            older = order[copies[id].port][copies[id].tclass][i];
+            if (older == id) break;
+            if (copies[older].state == COPY_QUEUED) copies[older].selected = 1'b1;
+          end
           judge_drop(id);
         end else begin
           fail($sformatf("copy %0d: drop reason %s", id, sev.reason.name()));
@@ -776,7 +801,10 @@ module sched_bench #(
         wdata: data,
         wstrb: 4'hf
     };
-    if (write && offset == 8'h24) change_write_cycle[port] = cycle;
+    if (write && offset == 8'h24) begin
+      change_write_cycle[port] = cycle;
+      change_write_ns[port] = master_ns;
+    end
     do @(negedge clk); while (!gate_reg_rsp.ready);
     taken_ns = dut_ns;
     rdata = gate_reg_rsp.rdata;
@@ -1005,6 +1033,11 @@ module sched_bench #(
   endtask
 
   task automatic random_run();
+    // +rules_only runs the directed cases alone
+    if ($test$plusargs("rules_only")) begin
+      rule_cases();
+      return;
+    end
     for (int p = 0; p < N_LINE; p++) begin
       traffic[p] = '1;
       set_lanes(p, (p % 2 == 0) ? 8'h0f : 8'h00);
@@ -1039,6 +1072,7 @@ module sched_bench #(
       endcase
     end
     drain_open(1_000_000);
+    rule_cases();
   endtask
 
   // DIRECTED LISTS
@@ -1216,6 +1250,7 @@ module sched_bench #(
   endtask
 
   `include "sched_cases.svh"
+  `include "sched_rules.svh"
 
   // REPORT
   int unsigned irq_count = 0;
@@ -1295,7 +1330,7 @@ module sched_bench #(
         NAME, gate_changes_seen, worst_gate_error, after_step_offsets);
     foreach (gate_offsets[k])
       $display("%s: gate changes %0d cycles from the model: %0d", NAME, k, gate_offsets[k]);
-    $display("%s: %0d hold samples checked", NAME, hold_samples);
+    $display("%s: %0d hold samples checked, %0d run figure checks", NAME, hold_samples, run_checks);
     $display("%s: %0d remain checks, %0d more than 1 us below the next close", NAME, remain_checks,
              conservative_remain);
   endtask
@@ -1312,6 +1347,7 @@ module sched_bench #(
       late_returns_of[p] = 0;
       too_long_of[p] = 0;
       frag_k[p] = 0;
+      pause_until[p] = 0;
       service_exact[p] = 1'b0;
       windows_changed[p] = 0;
       window_valid[p] = 1'b0;

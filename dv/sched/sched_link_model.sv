@@ -17,7 +17,8 @@ module sched_link_model #(
     input  logic                           txrec_ready_i,
     input  logic                           preempt_active_i,
     input  logic                           hold_i,
-    input  int unsigned                    force_late_percent_i
+    input  int unsigned                    force_late_percent_i,
+    input  mtn_pkg::gate_gen_t             gate_generation_i
 );
 
   import mtn_pkg::*;
@@ -26,6 +27,7 @@ module sched_link_model #(
 
   localparam int unsigned LAST_FRAGMENT = 64;  // shortest last fragment with its FCS
   localparam int unsigned HOLD_DELAY = 6;  // core cycles of the hold synchronizer
+  localparam int unsigned GENERATION_DELAY = 36;  // crossing of the gate generation, 100 ns
   localparam longint REQUEST_BLIND_CYCLES = 1300;  // preemptable path bound and the read
   localparam int unsigned PREAMBLE = 8;
   localparam int unsigned IFG = 12;
@@ -44,6 +46,8 @@ module sched_link_model #(
 
   entry_t fifo[2][$];
   logic [HOLD_DELAY-1:0] hold_sync;
+  gate_gen_t generation_sync[GENERATION_DELAY];
+  gate_gen_t generation;  // the port's gate generation as MAC tx holds it
   logic hold;
   tx_record_t records[$];
 
@@ -122,8 +126,8 @@ module sched_link_model #(
     // The MAC compares the latest start with its time at the pick, 8 byte
     // times before the first data byte.
     sfd_ns = master_ns + longint'(real'(PREAMBLE) * byte_ns[PORT]);
-    late = copies[id].latest.valid &&
-        ((copies[id].latest.epoch != epoch) || (master_ns > copies[id].latest_ns));
+    late = (copies[id].latest.gen != generation) || (copies[id].latest.valid &&
+        ((copies[id].latest.epoch != epoch) || (master_ns > copies[id].latest_ns)));
     // A forced late copy stands for a MAC that found its time past the
     // latest start. Later copies of the class selected before the scheduler
     // took the return (their words may reach the lane up to a path bound
@@ -134,7 +138,10 @@ module sched_link_model #(
         copies[id].returned_ns < chain_start[copies[id].tclass];
     forced = !late && copies[id].latest.valid &&
         (chained || ($urandom_range(0, 99) < force_late_percent_i));
-    if (forced && !chained) begin
+    if (!late && copies[id].force_late != 0) begin
+      copies[id].force_late--;
+      forced = 1'b1;
+    end else if (forced && !chained) begin
       forced_latest[copies[id].tclass] = copies[id].latest_ns;
       chain_start[copies[id].tclass]   = master_ns;
     end
@@ -206,6 +213,7 @@ module sched_link_model #(
            ));
     copies[id].state = COPY_WIRE;
     copies[id].start_ns = master_ns;
+    copies[id].fragments = 1;
     sfd_stamp[l] = '{epoch: epoch, sec: 16'(sfd_ns / NS_PER_S), ns: 30'(sfd_ns % NS_PER_S)};
     busy[l] = 1'b1;
     bytes_sent[l] = 0.0;
@@ -227,6 +235,12 @@ module sched_link_model #(
     close = gates[PORT].last_close[tclass];
     end_checks++;
     if (step_window || last_step_ns > copies[id].start_ns - 100) return;
+    // A copy selected before a change was accepted and started before the
+    // new gate generation reached MAC tx (1,200 ns after the request at the
+    // latest) may run into the close that the new list brings.
+    if (copies[id].start_ns < change_write_ns[PORT] + 1_200 + 100 &&
+        close > change_write_ns[PORT])
+      return;
     if (close <= copies[id].start_ns) begin
       // still open: margin to the next close
       longint next;
@@ -258,6 +272,17 @@ module sched_link_model #(
     tx_record_t  record;
     id = current[l];
     record = '{preempt: 1'(l), sent: 1'b1, late: 1'b0, egress_ts: sfd_stamp[l], frag_end: '0};
+    // a copy sent in fragments gives the stamp of its last FCS byte
+    if (l == 1 && copies[id].fragments > 1) begin
+      longint last_byte_ns;
+      last_byte_ns = master_ns - longint'(byte_ns[PORT] + 0.5);
+      record.frag_end = '{
+          valid: 1'b1,
+          epoch: epoch,
+          sec: 2'(last_byte_ns / NS_PER_S),
+          ns: NS_W'(last_byte_ns % NS_PER_S)
+      };
+    end
     records.push_back(record);
     if (l == 1 && preempt_active_i) begin
       if (fragments == 1 && copies[id].preempt_mode)
@@ -271,6 +296,14 @@ module sched_link_model #(
     copies[id].end_ns = master_ns;
     sent_count++;
     busy[l] = 1'b0;
+  endfunction
+
+  // Latest start of a copy selected with remain all ones, after its selection
+  function automatic longint saturated_latest(int unsigned id, int l);
+    longint slack;
+    slack = longint'((1 << GATE_REMAIN_W) - 1) + ((byte_ns[PORT] > 1.0) ? 96 : 9) -
+        bytes_ns(PORT, need_bytes(PORT, copies[id].wire_length, l == 1, preempt_active_i)) - 8;
+    return (slack < 0) ? 0 : slack;
   endfunction
 
   // Lane words: copy ids and latest start values
@@ -302,6 +335,7 @@ module sched_link_model #(
               );
             if (copies.exists(push_id[l])) begin
               copies[push_id[l]].state = COPY_LANE;
+              copies[push_id[l]].selected = 1'b0;
               copies[push_id[l]].lane_ns = master_ns;
               copies[push_id[l]].preempt_mode = preempt_active_i;
               copies[push_id[l]].behind =
@@ -326,10 +360,21 @@ module sched_link_model #(
             int unsigned   id;
             id = push_id[l];
             latest = latest_start_t'(word.side[$bits(latest_start_t)-1:0]);
-            if (word.side[63:$bits(latest_start_t)] != '0)
+            if ((word.side >> $bits(latest_start_t)) != '0)
               fail($sformatf("copy %0d: side bits above the latest start", id));
             copies[id].latest = latest;
             copies[id].latest_ns = latest.valid ? latest_to_ns(latest) : NEVER;
+            // every copy on a port with gates carries a latest start, at
+            // most the saturated bound after its selection
+            if (gates[PORT].enabled && !latest.valid)
+              fail($sformatf("port %0d copy %0d class %0d: no latest start", PORT, id,
+                             copies[id].tclass));
+            if (latest.valid && latest.epoch == epoch && !step_window &&
+                !(l == 1 && preempt_toggled[PORT]) &&
+                copies[id].latest_ns > master_ns + saturated_latest(id, l))
+              fail($sformatf(
+                   "port %0d copy %0d class %0d: latest start %0d more than the saturated bound after %0d",
+                   PORT, id, copies[id].tclass, copies[id].latest_ns, master_ns));
             // A copy selected while a change is pending takes the list in force
             // at its start. Copies selected before a step and read after it,
             // behind a hold, carry the old epoch and are late at the MAC, and
@@ -381,6 +426,8 @@ module sched_link_model #(
       gap_left = 0.0;
       hold_sync = '0;
       hold = 1'b0;
+      foreach (generation_sync[k]) generation_sync[k] = '0;
+      generation = '0;
       for (int c = 0; c < NUM_CLASSES; c++) begin
         forced_at[c] = -NEVER;
         forced_latest[c] = -NEVER;
@@ -389,6 +436,9 @@ module sched_link_model #(
       end
     end else begin
       hold_sync = {hold_sync[HOLD_DELAY-2:0], hold_i};
+      generation = generation_sync[GENERATION_DELAY-1];
+      for (int k = GENERATION_DELAY - 1; k > 0; k--) generation_sync[k] = generation_sync[k-1];
+      generation_sync[0] = gate_generation_i;
       hold = hold_sync[HOLD_DELAY-1] && preempt_active_i;
       // pushes
       for (int l = 0; l < 2; l++) begin
@@ -415,7 +465,9 @@ module sched_link_model #(
       // wire
       case (line_state)
         WIRE_IDLE: begin
-          if (!busy[0] && !discarding[0] && visible_head(0)) begin
+          if (master_ns < pause_until[PORT]) begin
+            // a received pause holds back every start
+          end else if (!busy[0] && !discarding[0] && visible_head(0)) begin
             if (start_copy(0)) begin
               line_state = WIRE_EXPRESS;
               bytes_sent[0] = -real'(PREAMBLE);
@@ -425,6 +477,7 @@ module sched_link_model #(
             line_state = WIRE_FRAGMENT;
             fragment_sent = -real'(PREAMBLE);
             fragments++;
+            copies[current[1]].fragments = fragments;
           end else if (!busy[1] && !discarding[1] && visible_head(1) && !hold) begin
             if (start_copy(1)) begin
               line_state = WIRE_FRAGMENT;
