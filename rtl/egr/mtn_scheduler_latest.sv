@@ -186,24 +186,24 @@ module mtn_scheduler_latest #(
 
   // CHAIN
   // A copy behind another copy of its queue in flight takes that copy's
-  // latest start when it is earlier or of an older gate generation, so that
+  // latest start when it is earlier, and always its gate generation, so that
   // a late copy is never passed.
   mtn_pkg::latest_start_t [NUM_LINE_QUEUES-1:0] last_latest_q;
   mtn_pkg::latest_start_t                       chained_latest;
 
   always_comb begin
     chained_latest = lat2_latest_q;
-    if (lat2_chain_q && ((last_latest_q[lat2_queue_q].gen != lat2_latest_q.gen) ||
-        last_latest_q[lat2_queue_q].valid &&
+    if (lat2_chain_q && last_latest_q[lat2_queue_q].valid &&
         (!lat2_latest_q.valid || (last_latest_q[lat2_queue_q].epoch != lat2_latest_q.epoch) ||
          after(
             lat2_latest_q.sec,
             lat2_latest_q.ns,
             last_latest_q[lat2_queue_q].sec,
             last_latest_q[lat2_queue_q].ns
-        )))) begin
+        ))) begin
       chained_latest = last_latest_q[lat2_queue_q];
     end
+    if (lat2_chain_q) chained_latest.gen = last_latest_q[lat2_queue_q].gen;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
