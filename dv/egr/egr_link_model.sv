@@ -123,7 +123,7 @@ module egr_link_model #(
     real end_ns;
     int unsigned bytes;
     latest = latest_start_t'(second.side[$bits(latest_start_t)-1:0]);
-    if (second.side[63:$bits(latest_start_t)] != '0)
+    if ((second.side >> $bits(latest_start_t)) != '0)
       fail($sformatf("port %0d copy %0d: side bits above the latest start", PORT, id));
     start_ns = ns_at(cycle_i);
     sfd_ns = start_ns + longint'(8.0 * byte_ns(PORT));

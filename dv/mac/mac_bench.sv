@@ -2372,7 +2372,7 @@ module mac_bench #(
                continuations, most_fragments);
       reg_expect(REG_TX_FRAGMENTS, base_fragments + continuations, "continuation mPackets sent");
       reg_expect(REG_TX_HOLDS, base_holds + holds_applied, "holds");
-      reg_expect(REG_TX_LATE, base_late + 3, "late copies");
+      reg_expect(REG_TX_LATE, base_late + 5, "late copies");
     end
     $display("%s: tx reset between fragments", NAME);
     scenario_reset_between_fragments();

@@ -118,6 +118,7 @@ module sched_bench #(
   logic [2*N_LINE-1:0][5:0] txl_space;
   logic [N_LINE-1:0] preempt_active = '0;
   logic [N_LINE-1:0] mm_hold;
+  gate_gen_t [N_LINE-1:0] gate_generation;
   logic [N_LINE-1:0] txrec_valid;
   tx_record_t [N_LINE-1:0] txrec;
   logic [N_LINE-1:0] txrec_ready;
@@ -173,6 +174,7 @@ module sched_bench #(
       .tx_active_i      ('1),
       .preempt_active_i (preempt_active),
       .mm_hold_o        (mm_hold),
+      .gate_generation_o(gate_generation),
       .gate_status_i    (gate_status),
       .tx_flush_i       ('0),
       .tx_written_valid_i(1'b0),
@@ -228,6 +230,7 @@ module sched_bench #(
         .txrec_ready_i       (txrec_ready[p]),
         .preempt_active_i    (preempt_active[p]),
         .hold_i              (mm_hold[p]),
+        .gate_generation_i   (gate_generation[p]),
         .force_late_percent_i(force_late_percent)
     );
   end

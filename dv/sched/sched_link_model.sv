@@ -17,6 +17,7 @@ module sched_link_model #(
     input  logic                           txrec_ready_i,
     input  logic                           preempt_active_i,
     input  logic                           hold_i,
+    input  mtn_pkg::gate_gen_t             gate_generation_i,
     input  int unsigned                    force_late_percent_i
 );
 
@@ -26,6 +27,7 @@ module sched_link_model #(
 
   localparam int unsigned LAST_FRAGMENT = 64;  // shortest last fragment with its FCS
   localparam int unsigned HOLD_DELAY = 6;  // core cycles of the hold synchronizer
+  localparam int unsigned GENERATION_DELAY = 24;  // core cycles of the generation crossing
   localparam longint REQUEST_BLIND_CYCLES = 1300;  // preemptable path bound and the read
   localparam int unsigned PREAMBLE = 8;
   localparam int unsigned IFG = 12;
@@ -45,6 +47,8 @@ module sched_link_model #(
   entry_t fifo[2][$];
   logic [HOLD_DELAY-1:0] hold_sync;
   logic hold;
+  gate_gen_t generation_sync[GENERATION_DELAY];
+  gate_gen_t generation;  // gate generation as MAC tx sees it
   tx_record_t records[$];
 
   // lane words as they are pushed
@@ -122,7 +126,7 @@ module sched_link_model #(
     // The MAC compares the latest start with its time at the pick, 8 byte
     // times before the first data byte.
     sfd_ns = master_ns + longint'(real'(PREAMBLE) * byte_ns[PORT]);
-    late = copies[id].latest.valid &&
+    late = (copies[id].latest.gen != generation) || copies[id].latest.valid &&
         ((copies[id].latest.epoch != epoch) || (master_ns > copies[id].latest_ns));
     // A forced late copy stands for a MAC that found its time past the
     // latest start. Later copies of the class selected before the scheduler
@@ -180,7 +184,8 @@ module sched_link_model #(
         if (!step_window && cycle > change_write_cycle[PORT] + 3 * REQUEST_BLIND_CYCLES)
           loop_returns[id] = loop_returns.exists(id) ? loop_returns[id] + 1 : 1;
         // a copy behind another of its queue may take that one's latest start
-        if (l == 0 && !step_window && copies[id].latest.epoch == epoch && !copies[id].behind) begin
+        if (l == 0 && !step_window && copies[id].latest.epoch == epoch && !copies[id].behind &&
+            copies[id].latest.gen == generation) begin
           express_late++;
           $display(
               "port %0d: express copy %0d class %0d (%0d bytes) late: on the lane at %0d, picked at %0d, latest start %0d",
@@ -326,7 +331,7 @@ module sched_link_model #(
             int unsigned   id;
             id = push_id[l];
             latest = latest_start_t'(word.side[$bits(latest_start_t)-1:0]);
-            if (word.side[63:$bits(latest_start_t)] != '0)
+            if ((word.side >> $bits(latest_start_t)) != '0)
               fail($sformatf("copy %0d: side bits above the latest start", id));
             copies[id].latest = latest;
             copies[id].latest_ns = latest.valid ? latest_to_ns(latest) : NEVER;
@@ -381,6 +386,8 @@ module sched_link_model #(
       gap_left = 0.0;
       hold_sync = '0;
       hold = 1'b0;
+      generation_sync = '{default: '0};
+      generation = '0;
       for (int c = 0; c < NUM_CLASSES; c++) begin
         forced_at[c] = -NEVER;
         forced_latest[c] = -NEVER;
@@ -390,6 +397,10 @@ module sched_link_model #(
     end else begin
       hold_sync = {hold_sync[HOLD_DELAY-2:0], hold_i};
       hold = hold_sync[HOLD_DELAY-1] && preempt_active_i;
+      generation = generation_sync[GENERATION_DELAY-1];
+      for (int stage = GENERATION_DELAY - 1; stage > 0; stage--)
+        generation_sync[stage] = generation_sync[stage-1];
+      generation_sync[0] = gate_generation_i;
       // pushes
       for (int l = 0; l < 2; l++) begin
         if (txl_valid_i[l] && txl_ready_o[l]) begin
