@@ -68,6 +68,8 @@ module tb_gate_engine;
     forever #(PERIOD / 2) clk = !clk;
   end
 
+  gate_gen_t [N-1:0] generation;
+
   mtn_gates #(
       .N_LINE_PORTS(N)
   ) dut (
@@ -81,6 +83,7 @@ module tb_gate_engine;
       .init_done_o  (init_done),
       .gate_status_o(status),
       .gate_runs_o  (runs),
+      .gate_generation_o(generation),
       .irq_change_o (irq_change)
   );
 
@@ -208,6 +211,7 @@ module tb_gate_engine;
   int list_count[N];
   int effective[N];  // list in force, -1 when none
   int pending[N];    // accepted list waiting for its change time, -1 when none
+  gate_gen_t expected_generation[N];  // accepted changes since reset, wrapping
   bit enabled[N];
   logic [7:0] admin_states[N];
   longint hold_advance[N];
@@ -743,6 +747,13 @@ module tb_gate_engine;
     repeat (450) @(posedge clk);
     changing[p] = 0;
     reg_read(p, CHANGE_ERROR, data);
+    // Only an accepted change advances the gate generation.
+    if (!expect_refusal && data == errors_before) expected_generation[p]++;
+    if (generation[p] != expected_generation[p]) begin
+      errors++;
+      $error("port %0d: gate generation %0d, expected %0d", p, generation[p],
+             expected_generation[p]);
+    end
     if (expect_refusal) begin
       if (data != errors_before + 1) begin
         errors++;
@@ -997,6 +1008,7 @@ module tb_gate_engine;
     check_on = 1'b0;
     rst_n = 1'b0;
     for (int p = 0; p < N; p++) begin
+      expected_generation[p] = '0;
       effective[p] = -1;
       pending[p] = -1;
       enabled[p] = 0;
@@ -1199,6 +1211,7 @@ module tb_gate_engine;
     worst_error_ns = 0;
     for (int p = 0; p < N; p++) begin
       list_count[p] = 0;
+      expected_generation[p] = '0;
       effective[p] = -1;
       pending[p] = -1;
       enabled[p] = 0;
