@@ -284,12 +284,12 @@ step as a close (see the section on scheduled gates), so a copy selected
 then is admitted only if it can start before the step, and one that does
 not is returned as above.
 
-When an earlier copy of the same queue is still in flight (selected, with
-no tx record or drop yet), the copy takes the earlier copy's ``gen``, and
-its latest start instead of its own if that is earlier, or if its own is not
-valid or has another epoch. "Earlier" is decided as MAC tx decides "after", with the
-seconds compared modulo 4. So if a copy is late, every later copy of its
-queue already on its way is late too, and no copy of a queue passes
+When an earlier copy of the same queue is still in flight (selected, with no
+tx record or drop yet), the copy takes the earlier copy's ``gen``, and its
+latest start instead of its own if that is earlier, or if its own is not
+valid or has another epoch. "Earlier" is decided as MAC tx decides "after",
+with the seconds compared modulo 4. So if a copy is late, every later copy
+of its queue already on its way is late too, and no copy of a queue passes
 another.
 
 A copy never takes a latest start that has already passed. The scheduler

@@ -282,17 +282,17 @@ skipped, so the new list still starts in the first cycle at or past Tc.
 first cycle of the new list. A change with no list running starts the same
 way at Tc.
 
-Each engine keeps a change generation of ``GATE_GEN_W`` (15) bits, which
-is 0 after a core reset and wraps. It advances by one when the engine accepts
-a change and at no other time. A request that is refused, at once or at its
+Each engine keeps a change generation of ``GATE_GEN_W`` (15) bits, which is
+0 after a core reset and wraps. It advances by one when the engine accepts a
+change and at no other time. A request that is refused, at once or at its
 acceptance, or that a step or the enable cancels before its acceptance,
-leaves it as it was. ``mtn_gates`` gives it as ``gate_generation_o[p]``,
-a register that shows the new value from the cycle 300 cycles after t0. A
-request is taken only when the preparation of the
-previous one has ended, so two acceptances lie at least 300 cycles (833 ns)
-apart, and the generation comes back to a value no sooner than 2^15 x 300
-cycles (27 ms) after it left it. The scheduler and MAC tx use it to find the
-copies selected before a change (see latest start in the egress section).
+leaves it as it was. ``mtn_gates`` gives it as ``gate_generation_o[p]``, a
+register that shows the new value from the cycle 300 cycles after t0. A
+request is taken only when the preparation of the previous one has ended, so
+two acceptances lie at least 300 cycles (833 ns) apart, and the generation
+comes back to a value no sooner than 2^15 x 300 cycles (27 ms) after it left
+it. The scheduler and MAC tx use it to find the copies selected before a
+change (see latest start in the egress section).
 
 Time steps
 ----------
