@@ -15,4 +15,5 @@ lint_off -rule UNUSEDSIGNAL -file "*/egr/mtn_read_engine.sv" -match "*rd_word_la
 
 // The close of a copy, kept for the overrun count, is a latest_start_t whose
 // gate generation stays zero and is never read.
-lint_off -rule UNUSEDSIGNAL -file "*/egr/mtn_tx_tracker*.sv" -match "*close*"
+lint_off -rule UNUSEDSIGNAL -file "*/egr/mtn_tx_tracker.sv" -match "*close*"
+lint_off -rule UNUSEDSIGNAL -file "*/egr/mtn_tx_overrun.sv" -match "*close*"
