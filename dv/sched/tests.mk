@@ -15,3 +15,5 @@ SEEDS_tb_sched_windows := 1 2
 SEEDS_tb_sched_change := 1 2
 DUT_tb_sched_windows := mtn_egress
 DUT_tb_sched_change := mtn_egress
+SEEDS_tb_sched_closing := 1 2 3
+DUT_tb_sched_closing := mtn_egress
