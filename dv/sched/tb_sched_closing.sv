@@ -138,66 +138,66 @@ module tb_sched_closing;
       .N_GMII        (N_GMII),
       .EXTERNAL_GATES(EXTERNAL)
   ) dut (
-      .clk_i            (clk),
-      .rst_ni           (rst_n),
-      .core_ready_i     (init_done),
-      .now_i            (now),
-      .time_bcast_i     (bcast),
-      .enq_valid_i      (enq_valid),
-      .enq_i            (enq),
-      .rd_slot_i        (rd_slot),
-      .rd_req_valid_o   (rd_req_valid),
-      .rd_req_cell_o    (rd_req_cell),
-      .rd_req_lane_o    (rd_req_lane),
-      .rd_word_valid_i  (rd_word_valid),
-      .rd_word_i        (rd_word),
-      .rd_word_lane_i   (rd_word_lane),
-      .rd_word_index_i  (rd_word_index),
-      .rd_next_i        (rd_next),
-      .rel_valid_o      (rel_valid),
-      .rel_o            (rel),
-      .txl_valid_o      (txl_valid),
-      .txl_word_o       (txl_word),
-      .txl_ready_i      (txl_ready),
-      .txl_space_i      (txl_space),
-      .tx_active_i      ('1),
-      .preempt_active_i (preempt_active),
-      .mm_hold_o        (mm_hold),
-      .gate_generation_o(gate_generation),
-      .gate_status_i    (gate_status),
-      .tx_flush_i       ('0),
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .core_ready_i      (init_done),
+      .now_i             (now),
+      .time_bcast_i      (bcast),
+      .enq_valid_i       (enq_valid),
+      .enq_i             (enq),
+      .rd_slot_i         (rd_slot),
+      .rd_req_valid_o    (rd_req_valid),
+      .rd_req_cell_o     (rd_req_cell),
+      .rd_req_lane_o     (rd_req_lane),
+      .rd_word_valid_i   (rd_word_valid),
+      .rd_word_i         (rd_word),
+      .rd_word_lane_i    (rd_word_lane),
+      .rd_word_index_i   (rd_word_index),
+      .rd_next_i         (rd_next),
+      .rel_valid_o       (rel_valid),
+      .rel_o             (rel),
+      .txl_valid_o       (txl_valid),
+      .txl_word_o        (txl_word),
+      .txl_ready_i       (txl_ready),
+      .txl_space_i       (txl_space),
+      .tx_active_i       ('1),
+      .preempt_active_i  (preempt_active),
+      .mm_hold_o         (mm_hold),
+      .gate_generation_o (gate_generation),
+      .gate_status_i     (gate_status),
+      .tx_flush_i        ('0),
       .tx_written_valid_i(1'b0),
-      .tx_written_i     ('0),
-      .tx_sent_i        ('0),
-      .txrec_valid_i    (txrec_valid),
-      .txrec_i          (txrec),
-      .txrec_ready_o    (txrec_ready),
-      .s_axis_tdata_i   ('0),
-      .s_axis_tkeep_i   ('0),
-      .s_axis_tvalid_i  (1'b0),
-      .s_axis_tlast_i   (1'b0),
-      .s_axis_tready_o  (s_tready),
-      .m_axis_tdata_o   (m_tdata),
-      .m_axis_tkeep_o   (m_tkeep),
-      .m_axis_tvalid_o  (m_tvalid),
-      .m_axis_tlast_o   (m_tlast),
-      .m_axis_tready_i  (1'b1),
-      .host_valid_o     (host_valid),
-      .host_word_o      (host_word),
-      .host_ready_i     (1'b1),
-      .sev_valid_o      (sev_valid),
-      .sev_o            (sev),
-      .sev_ready_i      (1'b1),
-      .tsev_valid_o     (tsev_valid),
-      .tsev_o           (tsev),
-      .tbl_req_i        (tbl_req),
-      .tbl_rsp_o        (tbl_rsp),
-      .reg_req_i        (reg_req),
-      .reg_rsp_o        (reg_rsp),
-      .gate_reg_req_i   (gate_reg_req),
-      .gate_reg_rsp_o   (gate_reg_rsp),
-      .irq_gate_change_o(irq_gate_change),
-      .init_done_o      (init_done)
+      .tx_written_i      ('0),
+      .tx_sent_i         ('0),
+      .txrec_valid_i     (txrec_valid),
+      .txrec_i           (txrec),
+      .txrec_ready_o     (txrec_ready),
+      .s_axis_tdata_i    ('0),
+      .s_axis_tkeep_i    ('0),
+      .s_axis_tvalid_i   (1'b0),
+      .s_axis_tlast_i    (1'b0),
+      .s_axis_tready_o   (s_tready),
+      .m_axis_tdata_o    (m_tdata),
+      .m_axis_tkeep_o    (m_tkeep),
+      .m_axis_tvalid_o   (m_tvalid),
+      .m_axis_tlast_o    (m_tlast),
+      .m_axis_tready_i   (1'b1),
+      .host_valid_o      (host_valid),
+      .host_word_o       (host_word),
+      .host_ready_i      (1'b1),
+      .sev_valid_o       (sev_valid),
+      .sev_o             (sev),
+      .sev_ready_i       (1'b1),
+      .tsev_valid_o      (tsev_valid),
+      .tsev_o            (tsev),
+      .tbl_req_i         (tbl_req),
+      .tbl_rsp_o         (tbl_rsp),
+      .reg_req_i         (reg_req),
+      .reg_rsp_o         (reg_rsp),
+      .gate_reg_req_i    (gate_reg_req),
+      .gate_reg_rsp_o    (gate_reg_rsp),
+      .irq_gate_change_o (irq_gate_change),
+      .init_done_o       (init_done)
   );
 
   // LINK MODELS
@@ -618,7 +618,7 @@ module tb_sched_closing;
     return 1'b1;
   endfunction
 
-`include "egr_store_stand_in.svh"
+  `include "egr_store_stand_in.svh"
 
   // FRAME SOURCE
   logic [MAX_LINE-1:0][NUM_CLASSES-1:0] lane_preempt = '0;
@@ -963,7 +963,7 @@ module tb_sched_closing;
   // request allows.
   localparam int unsigned PORT = 0;
   localparam int unsigned WAIT_CLASS = 7;
-  localparam longint NEW_CLOSED_NS = 20_000;  // class 7 closed from Tc this long
+  longint new_closed_ns = 20_000;  // class 7 closed from Tc this long
   localparam longint CLOSED_SLACK_NS = 12;  // a gate change lands within a cycle or so
   localparam longint GENERATION_REACH_NS = 300 * 3 + 200;  // acceptance and the crossing
 
@@ -995,7 +995,9 @@ module tb_sched_closing;
   always @(negedge clk) begin
     if (rst_n && checks_on) begin
       foreach (copies[id]) begin
-        if (copies[id].port == PORT && copies[id].state == COPY_WIRE && !wire_checked.exists(id)) begin
+        if (copies[id].port == PORT && copies[id].state == COPY_WIRE && !wire_checked.exists(
+                id
+            )) begin
           int unsigned c;
           wire_checked[id] = 1'b1;
           c = copies[id].tclass;
@@ -1004,8 +1006,15 @@ module tb_sched_closing;
             closed_starts++;
             fail($sformatf(
                  "port %0d: copy %0d class %0d (%0d bytes, lane %0d) starts at %0d, class closed since %0d (change at %0d)",
-                 PORT, id, c, copies[id].wire_length, copies[id].preempt, copies[id].start_ns,
-                 gates[PORT].last_close[c], gates[PORT].change_time));
+                 PORT,
+                 id,
+                 c,
+                 copies[id].wire_length,
+                 copies[id].preempt,
+                 copies[id].start_ns,
+                 gates[PORT].last_close[c],
+                 gates[PORT].change_time
+                 ));
           end
         end
       end
@@ -1025,7 +1034,7 @@ module tb_sched_closing;
   function automatic gate_config_t closing_list();
     gate_config_t list;
     list = empty_list(0);
-    add_entry(list, 8'h7f, NEW_CLOSED_NS);
+    add_entry(list, 8'h7f, new_closed_ns);
     add_entry(list, 8'hff, 20_000);
     close_cycle(list);
     return list;
@@ -1074,6 +1083,8 @@ module tb_sched_closing;
     wait_drained(2_000_000);
 
     // the new list in the admin table before the load
+    new_closed_ns = $urandom_range(0, 3) == 0 ? longint'($urandom_range(1_000, 4_000)) :
+        longint'($urandom_range(5_000, 30_000));
     list = closing_list();
     if (kind == REQUEST_SHORT_ENTRY) list.entries[0].interval = 20;
     for (int unsigned i = 0; i < list.length; i++) write_entry(PORT, i, list.entries[i]);
@@ -1083,13 +1094,16 @@ module tb_sched_closing;
     if (kind == REQUEST_REFUSED) list.length = 0;
 
     // early in entry 0 of the old list, so that the load classes are open
-    while (!(gates[PORT].pointer == 0 && master_ns < gates[PORT].cycle_start + 3_000)) @(posedge clk);
+    while (!(gates[PORT].pointer == 0 && master_ns < gates[PORT].cycle_start + 3_000))
+      @(posedge clk);
 
     // copies ahead, then the class 7 copies behind them
     load_class = (load == LOAD_BEHIND_EXPRESS) ? 5 : 6;
     ahead = 0;
     first_id = 0;
-    while (ahead < 520 + $urandom_range(0, 1500)) begin
+    while (ahead < 520 + $urandom_range(
+        0, 1500
+    )) begin
       int unsigned length;
       int unsigned id;
       length = $urandom_range(500, 1518);
@@ -1100,7 +1114,8 @@ module tb_sched_closing;
     wait_on_lane(first_id);
     wait_ids.delete();
     count = $urandom_range(1, 4);
-    for (int k = 0; k < count; k++) wait_ids.push_back(offer(PORT, WAIT_CLASS, $urandom_range(60, 600)));
+    for (int k = 0; k < count; k++)
+      wait_ids.push_back(offer(PORT, WAIT_CLASS, $urandom_range(60, 600)));
     foreach (wait_ids[k]) wait_on_lane(wait_ids[k]);
 
     // the request, with Tc at the setup margin
@@ -1109,26 +1124,39 @@ module tb_sched_closing;
     list.base = base_ns;
     write_time(PORT, 8'h0C, base_ns);
     gate_write(PORT, 8'h24, 32'h1, taken);
+    // more class 7 copies during the preparation and after the acceptance
+    fork
+      begin
+        int unsigned later;
+        later = $urandom_range(0, 3);
+        for (int k = 0; k < later; k++) begin
+          wait_ns(longint'($urandom_range(0, 1_500)));
+          void'(offer(PORT, WAIT_CLASS, $urandom_range(60, 1518)));
+        end
+      end
+    join_none
     gates[PORT].admin = list;
     cache_dirty[PORT] = 1'b1;
     accepted = gates[PORT].request_change(taken);
     last_request_cycle[PORT] = cycle;
-    $display("%s: %s %s preempt %0b, %0d bytes ahead, %0d class 7 copies, request at %0d (%0d after the write began), Tc %0d (%0d after it)",
-             NAME, kind.name(), load.name(), preempt, ahead, count, taken, taken - request_ns,
-             gates[PORT].change_time, gates[PORT].change_time - taken);
+    $display(
+        "%s: %s %s preempt %0b, %0d bytes ahead, %0d class 7 copies, request at %0d (%0d after the write began), Tc %0d (%0d after it), class 7 closed for %0d",
+        NAME, kind.name(), load.name(), preempt, ahead, count, taken, taken - request_ns,
+        gates[PORT].change_time, gates[PORT].change_time - taken, new_closed_ns);
     if (accepted && gates[PORT].change_time - taken > 4096 + 8)
       fail($sformatf("stimulus: Tc %0d ns after the request", gates[PORT].change_time - taken));
     if (accepted) delay_samples.push_back(int'(gates[PORT].change_time - taken));
     if (accepted == (kind inside {REQUEST_REFUSED, REQUEST_SHORT_ENTRY}))
-      fail($sformatf("stimulus: %s request %s by the model", kind.name(), accepted ? "accepted" : "refused"));
+      fail($sformatf(
+           "stimulus: %s request %s by the model", kind.name(), accepted ? "accepted" : "refused"));
 
     case (kind)
       REQUEST_STEP_SHORT, REQUEST_STEP_PAST, REQUEST_STEP_BACK: begin
         // lands after the acceptance and before Tc
         repeat (720 - 12) @(posedge clk);
-        step_at_once((kind == REQUEST_STEP_SHORT) ? longint'($urandom_range(50, 400)) :
-                     (kind == REQUEST_STEP_PAST) ? longint'($urandom_range(1_500, 30_000)) :
-                     -longint'($urandom_range(1_000, 40_000)));
+        step_at_once((kind == REQUEST_STEP_SHORT) ? longint'($urandom_range(50, 400
+                     )) : (kind == REQUEST_STEP_PAST) ? longint'($urandom_range(1_500, 30_000
+                     )) : -longint'($urandom_range(1_000, 40_000)));
       end
       REQUEST_SHORT_ENTRY: repeat (320) @(posedge clk);
       REQUEST_CANCELLED: begin
@@ -1146,6 +1174,7 @@ module tb_sched_closing;
       default: ;
     endcase
     while (gates[PORT].pending) @(posedge clk);
+    wait fork;
     wait_drained(2_000_000);
 
     // copies that waited past the new generation's arrival come back late,
@@ -1155,12 +1184,20 @@ module tb_sched_closing;
       id = wait_ids[k];
       if (kind inside {REQUEST_REFUSED, REQUEST_SHORT_ENTRY}) begin
         if (copies[id].late_returns != 0)
-          fail($sformatf("%s: copy %0d returned late %0d times, the old list still in force", kind.name(),
-                         id, copies[id].late_returns));
+          fail($sformatf(
+               "%s: copy %0d returned late %0d times, the old list still in force",
+               kind.name(),
+               id,
+               copies[id].late_returns
+               ));
       end else if (kind == REQUEST_ACCEPTED && copies[id].start_ns > taken + GENERATION_REACH_NS + 200 &&
                    copies[id].late_returns == 0) begin
-        fail($sformatf("copy %0d of the old generation started at %0d, %0d ns after the request, with no late return",
-                       id, copies[id].start_ns, copies[id].start_ns - taken));
+        fail($sformatf(
+             "copy %0d of the old generation started at %0d, %0d ns after the request, with no late return",
+             id,
+             copies[id].start_ns,
+             copies[id].start_ns - taken
+             ));
       end
       if (copies[id].late_returns != 0) rounds_returned++;
     end
@@ -1172,8 +1209,16 @@ module tb_sched_closing;
     frag_k[PORT] = 0;
     // the other port runs a list too, so that its remain follows the steps
     program_list(1, always_open_list(), 1'b1);
-    kinds = '{REQUEST_ACCEPTED, REQUEST_ACCEPTED, REQUEST_STEP_SHORT, REQUEST_STEP_PAST,
-              REQUEST_STEP_BACK, REQUEST_REFUSED, REQUEST_SHORT_ENTRY, REQUEST_CANCELLED};
+    kinds = '{
+        REQUEST_ACCEPTED,
+        REQUEST_ACCEPTED,
+        REQUEST_STEP_SHORT,
+        REQUEST_STEP_PAST,
+        REQUEST_STEP_BACK,
+        REQUEST_REFUSED,
+        REQUEST_SHORT_ENTRY,
+        REQUEST_CANCELLED
+    };
     kinds.shuffle();
     foreach (kinds[k]) begin
       load_e load;
@@ -1182,8 +1227,10 @@ module tb_sched_closing;
     end
     for (int unsigned k = 0; k < 3; k++) closing_round(REQUEST_ACCEPTED, load_e'(k), k[0]);
     drain_open(1_000_000);
-    if (too_long_count != 0) fail($sformatf("%0d copies dropped as too long, every copy fits", too_long_count));
-    $display("%s: %0d class 7 copies returned late, %0d closed starts", NAME, rounds_returned, closed_starts);
+    if (too_long_count != 0)
+      fail($sformatf("%0d copies dropped as too long, every copy fits", too_long_count));
+    $display("%s: %0d class 7 copies returned late, %0d closed starts", NAME, rounds_returned,
+             closed_starts);
     foreach (delay_samples[k]) $display("%s: Tc %0d ns after the request", NAME, delay_samples[k]);
   endtask
 
@@ -1247,7 +1294,9 @@ module tb_sched_closing;
                  copies[id].preempt,
                  preempt_active[copies[id].port]
              ),
-             copy_slack(id, 1'b1),
+             copy_slack(
+                 id, 1'b1
+             ),
              copies[id].state.name(),
              copies[id].late_returns
              ));
