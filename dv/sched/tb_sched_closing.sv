@@ -980,7 +980,8 @@ module tb_sched_closing;
   typedef enum {
     LOAD_EXPRESS,  // class 7 and class 6 express
     LOAD_BEHIND_EXPRESS,  // class 7 preemptable, class 5 express
-    LOAD_PREEMPTABLE  // class 7 and class 6 preemptable
+    LOAD_PREEMPTABLE,  // class 7 and class 6 preemptable
+    LOAD_BOTH  // class 7 behind class 5 express, class 6 behind class 4 preemptable
   } load_e;
 
   longint closing_base_lead = 33;  // the CONFIG_CHANGE write is taken this long after the base write began
@@ -1031,10 +1032,10 @@ module tb_sched_closing;
     return list;
   endfunction
 
-  function automatic gate_config_t closing_list();
+  function automatic gate_config_t closing_list(logic [7:0] closed);
     gate_config_t list;
     list = empty_list(0);
-    add_entry(list, 8'h7f, new_closed_ns);
+    add_entry(list, ~closed, new_closed_ns);
     add_entry(list, 8'hff, 20_000);
     close_cycle(list);
     return list;
@@ -1075,7 +1076,8 @@ module tb_sched_closing;
     case (load)
       LOAD_EXPRESS: set_lanes(PORT, 8'h00);
       LOAD_BEHIND_EXPRESS: set_lanes(PORT, 8'h80);
-      default: set_lanes(PORT, 8'hc0);
+      LOAD_PREEMPTABLE: set_lanes(PORT, 8'hc0);
+      default: set_lanes(PORT, 8'h50);
     endcase
     preempt_active[PORT] = preempt;
     program_list(PORT, always_open_list(), 1'b1);
@@ -1085,7 +1087,7 @@ module tb_sched_closing;
     // the new list in the admin table before the load
     new_closed_ns = $urandom_range(0, 3) == 0 ? longint'($urandom_range(1_000, 4_000)) :
         longint'($urandom_range(5_000, 30_000));
-    list = closing_list();
+    list = closing_list((load == LOAD_BOTH) ? 8'hc0 : 8'h80);
     if (kind == REQUEST_SHORT_ENTRY) list.entries[0].interval = 20;
     for (int unsigned i = 0; i < list.length; i++) write_entry(PORT, i, list.entries[i]);
     gate_write(PORT, 8'h08, (kind == REQUEST_REFUSED) ? 32'd0 : 32'(list.length), taken);
@@ -1097,25 +1099,34 @@ module tb_sched_closing;
     while (!(gates[PORT].pointer == 0 && master_ns < gates[PORT].cycle_start + 3_000))
       @(posedge clk);
 
-    // copies ahead, then the class 7 copies behind them
-    load_class = (load == LOAD_BEHIND_EXPRESS) ? 5 : 6;
+    // copies ahead, then the class 7 copies behind them, and with both
+    // lanes loaded class 6 copies behind class 4 on the preemptable lane
     ahead = 0;
-    first_id = 0;
-    while (ahead < 520 + $urandom_range(
-        0, 1500
-    )) begin
-      int unsigned length;
-      int unsigned id;
-      length = $urandom_range(500, 1518);
-      id = offer(PORT, load_class, length);
-      if (first_id == 0) first_id = id;
-      ahead += length;
-    end
-    wait_on_lane(first_id);
     wait_ids.delete();
+    for (int lane_load = 0; lane_load < ((load == LOAD_BOTH) ? 2 : 1); lane_load++) begin
+      int unsigned lane_ahead;
+      load_class = (load == LOAD_BEHIND_EXPRESS || load == LOAD_BOTH) ? 5 : 6;
+      if (lane_load == 1) load_class = 4;
+      lane_ahead = 0;
+      first_id   = 0;
+      while (lane_ahead < 520 + $urandom_range(
+          0, 1500
+      )) begin
+        int unsigned length;
+        int unsigned id;
+        length = $urandom_range(500, 1518);
+        id = offer(PORT, load_class, length);
+        if (first_id == 0) first_id = id;
+        lane_ahead += length;
+      end
+      wait_on_lane(first_id);
+      ahead += lane_ahead;
+    end
     count = $urandom_range(1, 4);
-    for (int k = 0; k < count; k++)
+    for (int k = 0; k < count; k++) begin
       wait_ids.push_back(offer(PORT, WAIT_CLASS, $urandom_range(60, 600)));
+      if (load == LOAD_BOTH) wait_ids.push_back(offer(PORT, 6, $urandom_range(60, 600)));
+    end
     foreach (wait_ids[k]) wait_on_lane(wait_ids[k]);
 
     // the request, with Tc at the setup margin
@@ -1140,8 +1151,8 @@ module tb_sched_closing;
     accepted = gates[PORT].request_change(taken);
     last_request_cycle[PORT] = cycle;
     $display(
-        "%s: %s %s preempt %0b, %0d bytes ahead, %0d class 7 copies, request at %0d (%0d after the write began), Tc %0d (%0d after it), class 7 closed for %0d",
-        NAME, kind.name(), load.name(), preempt, ahead, count, taken, taken - request_ns,
+        "%s: %s %s preempt %0b, %0d bytes ahead, %0d waiting copies, request at %0d (%0d after the write began), Tc %0d (%0d after it), closed for %0d",
+        NAME, kind.name(), load.name(), preempt, ahead, wait_ids.size(), taken, taken - request_ns,
         gates[PORT].change_time, gates[PORT].change_time - taken, new_closed_ns);
     if (accepted && gates[PORT].change_time - taken > 4096 + 8)
       fail($sformatf("stimulus: Tc %0d ns after the request", gates[PORT].change_time - taken));
@@ -1222,14 +1233,14 @@ module tb_sched_closing;
     kinds.shuffle();
     foreach (kinds[k]) begin
       load_e load;
-      load = load_e'($urandom_range(0, 2));
+      load = load_e'($urandom_range(0, 3));
       closing_round(kinds[k], load, $urandom_range(0, 1));
     end
-    for (int unsigned k = 0; k < 3; k++) closing_round(REQUEST_ACCEPTED, load_e'(k), k[0]);
+    for (int unsigned k = 0; k < 4; k++) closing_round(REQUEST_ACCEPTED, load_e'(k), k[0]);
     drain_open(1_000_000);
     if (too_long_count != 0)
       fail($sformatf("%0d copies dropped as too long, every copy fits", too_long_count));
-    $display("%s: %0d class 7 copies returned late, %0d closed starts", NAME, rounds_returned,
+    $display("%s: %0d waiting copies returned late, %0d closed starts", NAME, rounds_returned,
              closed_starts);
     foreach (delay_samples[k]) $display("%s: Tc %0d ns after the request", NAME, delay_samples[k]);
   endtask
