@@ -21,6 +21,9 @@ module tb_top;
 
   tb_harness u_h ();
 
+  // Stage times of express frames, with +latency_monitor
+  tb_latency_monitor u_latency ();
+
   // TEST SELECTION
   bit claimed;
 
