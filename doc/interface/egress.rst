@@ -376,17 +376,22 @@ Among the lanes that may request, the read engine serves these groups in
 order, round robin within each group:
 
 1. the lane in a start burst,
-2. urgent lanes of 10 Gb/s ports,
-3. urgent lanes of 1 Gb/s ports,
-4. other express lanes,
-5. other preemptable lanes,
-6. the host lane.
+2. 10 Gb/s ports: urgent lanes and express lanes starting a copy,
+3. 1 Gb/s ports: urgent lanes and express lanes starting a copy,
+4. other line lanes (preemptable lanes starting a copy, and lanes whose copy
+   has started and that are not urgent),
+5. the host lane.
 
 Every slot in which some lane may request carries a request. Within a group,
 the slot goes to the first lane that may request after the lane that the
 group served last, in lane order and wrapping at the end. The later cells of
 a start burst are served in group 1 and leave the turn of the other groups
 where it was.
+
+Urgent lanes and express starts of one speed share a round robin, so that
+each of them waits for every other lane of its speed at most once. A 10
+Gb/s port has two lanes, so a lane of group 2 has at most three others ahead
+of it.
 
 A preemptable lane does not request the first cell of a copy while the
 express lane of its port holds a copy whose first word has not yet reached
@@ -403,66 +408,82 @@ words on a 10 Gb/s port and 12 words on a 1 Gb/s port.
 A copy on a line lane starts with a burst. Its first two cells (one if the
 copy has one cell) are read in consecutive slots, and no other copy of a line
 lane starts during the burst. This is the start threshold: the MAC sees the copy's first
-word only 4 cycles before the second cell follows, and at most 5 slots
-(55.6 ns) pass before the third cell is requested, while two cells take at
+word only 4 cycles before the second cell follows, and at most 7 slots
+(77.8 ns) pass before the third cell is requested, while two cells take at
 least 96 ns to send at 10 Gb/s.
 
 Bounds
 ^^^^^^
 
-The bounds below hold with the store's link latency above. A slot is 4
-cycles (11.1 ns). A stored cell of 64 bytes takes at least 4.3 slots to
-send at 10 Gb/s and 43 slots at 1 Gb/s (60 bytes, after a tag strip).
+The bounds below hold with the store's link latency above, with every lane
+of the switch loaded and no egress oversubscribed. An express lane carries
+one copy of its own at a time (a cyclic stream per port). A slot is 4 cycles
+(11.1 ns). A stored cell of 64 bytes takes at least 4.3 slots to send at 10
+Gb/s and 43 slots at 1 Gb/s (60 bytes, after a tag strip), so two sending
+10 Gb/s ports take at most 46.5% of the slots and all ten ports 65.1%.
+
+A lane of group 2 or 3 waits from the cycle in which it may request. Ahead
+of it are the slot in progress, the second cell of a burst that the slot in
+progress started, and each other lane of its group once, with the second
+cell of its burst where that lane starts a copy.
 
 .. list-table::
    :header-rows: 1
 
    * - Lane
-     - Worst wait from urgent to its request
+     - Worst wait to its request
      - Words sent in that time, at most
      - Low-water mark
-   * - 10 Gb/s, urgent
-     - 5 slots (one slot of a burst, three other 10 Gb/s lanes, one slot in
-       progress), 55.6 ns
-     - 5 words, plus 2 for the read latency and the crossing
+   * - 10 Gb/s, urgent or starting an express copy
+     - 6 slots (the slot in progress and its burst slot, three other 10
+       Gb/s lanes, one of them with a burst slot), 66.7 ns
+     - 6 words, plus 2 for the read latency and the crossing
      - 16 words
-   * - 1 Gb/s, urgent
-     - 44 slots (one slot of a burst, 16 slots to fill the four 10 Gb/s
-       lanes, then 15 other 1 Gb/s lanes on the 57% of slots that two
-       sending 10 Gb/s ports leave), 490 ns
-     - 4 words
+   * - 1 Gb/s, urgent or starting an express copy
+     - 64 slots, 711 ns (see below)
+     - 6 words
      - 12 words
 
+Group 2 takes slots from a 1 Gb/s lane in two ways. Each 10 Gb/s express
+lane starts at most one copy, which costs its start, its burst slot and two
+urgent slots before its level reaches the mark, and each 10 Gb/s
+preemptable lane has at most one urgent slot pending. Beyond these 10
+slots, group 2 takes at most the 46.5% of the slots that two sending 10
+Gb/s ports need. A 1 Gb/s lane also waits for the slot in progress and its
+burst slot, the 15 other 1 Gb/s lanes once each and the burst slots of the
+7 other 1 Gb/s express lanes. That is 34 slots on the 53.5% of the slots
+that group 2 leaves, 64 slots in all.
+
 An urgent 10 Gb/s lane that has been served gets a cell at least every 4
-slots (16 cycles), and sends a cell in no less than 17 cycles, so its level
-does not fall further while it is urgent. The level of a started copy
-therefore stays above zero until its last cell has been read, and express
-lanes that start new copies cannot hold back a preemptable copy already on
-the wire.
+slots, and sends a cell in no less than 17 cycles, so its level does not
+fall further while it is urgent. The level of a started copy therefore stays
+above zero until its last cell has been read, and express lanes that start
+new copies cannot hold back a preemptable copy already on the wire. The
+start threshold holds for the same reason: the second cell of a burst
+follows the first in the next slot, and a 1 Gb/s lane sends its first cell
+in 576 ns with its preamble.
 
 Path bound from selection to the wire
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 Admission adds the worst time from the selection of a copy to the start of
 its preamble on an empty line, which ``PATH`` holds per port and lane. Its
-reset values come from the bounds below, with every lane of the switch
-loaded and no egress oversubscribed.
+reset values come from the bounds below.
 
 * Selection to the first possible request: 3 cycles, plus up to 4 to the
   next slot (19.4 ns).
-* Slots taken by others before the first cell: for an express lane one slot
-  in progress, one burst slot, two slots (first cell and burst) of each of
-  the 9 other express lanes and 2 urgent slots queued at the start, 22 in
-  all. For a preemptable lane, the 10 express lanes may first fill their
-  FIFOs (8 cells each), and then the same 22 slots in its own group, 102 in
-  all.
-* Urgent service of lanes that send meanwhile takes at most 65.1% of the
-  slots (two 10 Gb/s ports at one cell per 4.3 slots, eight 1 Gb/s ports
-  at one cell per 43), so these waits stretch to 64 slots (711 ns) and 293
-  slots (3,256 ns).
+* Slots taken by others before the first cell: for an express lane, the
+  wait of its group in the table above, 66.7 ns at 10 Gb/s and 711 ns at 1
+  Gb/s. For a preemptable lane, the 10 express lanes may first fill their
+  FIFOs (8 cells each), and then one slot in progress, one burst slot, the
+  first cell and burst of each of the 9 other preemptable lanes and 2
+  urgent slots queued at the start, 102 in all. Urgent service of lanes
+  that send meanwhile takes at most 65.1% of the slots, so this wait
+  stretches to 293 slots (3,256 ns).
 * Read latency and FIFO write: 4 cycles (11.1 ns).
 * Clock crossing and MAC start: 7 line cycles (44.8 ns at 10 Gb/s, 56 ns at
-  1 Gb/s).
+  1 Gb/s), of which the crossing takes up to 3, the tag editor 3 and the
+  framer 1.
 
 .. list-table::
    :header-rows: 1
@@ -471,7 +492,7 @@ loaded and no egress oversubscribed.
      - 10 Gb/s
      - 1 Gb/s
    * - express, D_e
-     - 790 ns
+     - 145 ns
      - 800 ns
    * - preemptable, D_p
      - 3,340 ns
@@ -479,6 +500,72 @@ loaded and no egress oversubscribed.
 
 A copy that is slower than the bound is still never sent after its close,
 because MAC tx checks its latest start.
+
+Express latency budget
+^^^^^^^^^^^^^^^^^^^^^^
+
+The latency targets count from the last ingress byte of an express frame to
+its egress SFD, with its gate open and only preemptable traffic competing on
+its egress port. The terms below are the bounds of each stage with every
+lane of the switch loaded, as above, and addFragSize 0 at the egress port.
+Each term is specified in the section named.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Term
+     - 10 Gb/s
+     - 1 Gb/s
+     - Section
+   * - MAC rx and the rx crossing, 7 line cycles and 3 core cycles
+     - 53.1 ns
+     - 64.3 ns
+     - MAC, crossing wrappers
+   * - write slot of the last cell
+     - 33.3 ns
+     - 222 ns
+     - store, write side
+   * - decision after the last write (one-cell frames), 8 cycles
+     - 22.2 ns
+     - 22.2 ns
+     - forwarding
+   * - commit selection, fixed stages and admission, 16 cycles
+     - 44.4 ns
+     - 44.4 ns
+     - store, commit
+   * - copies of one express frame being enqueued, and its own, 12 cycles
+     - 33.3 ns
+     - 33.3 ns
+     - store, commit
+   * - queue head to selection, 10 cycles
+     - 27.8 ns
+     - 27.8 ns
+     - admission
+   * - selection to the preamble, D_e
+     - 145 ns
+     - 800 ns
+     - path bound
+   * - preemptable tail that cannot be fragmented, H at k = 0 (147 bytes)
+     - 117.6 ns
+     - 1,176 ns
+     - admission
+   * - preamble to SFD
+     - 0 to 3.2 ns
+     - 56 ns
+     - MAC
+   * - sum
+     - 480 ns
+     - 2,446 ns
+     -
+   * - target
+     - 500 ns
+     - 2,000 ns
+     -
+
+At 10 Gb/s the sum leaves 20 ns below the target. At 1 Gb/s the bounds
+leave no room: the preemptable tail alone takes 59% of the target, and the
+read wait of a 1 Gb/s express start behind every 10 Gb/s lane and every
+other 1 Gb/s lane takes 711 ns. The measured figures are in the test plan.
 
 Words and releases
 ------------------

@@ -111,16 +111,22 @@ Write side
 Every lane has a staging FIFO of 8 words in the core domain. A lane asks for
 a write slot when it holds a whole cell (four words) or the end of a frame,
 and only if the cell is admitted (see Admission). The arbiter decides in
-phase 3 for the slot that starts in the next cycle. It serves the express
-lanes first, then the preemptable lanes, then the host lane. The express
-lanes and the preemptable lanes each have a round-robin pointer, which
-holds a port number and is reset to port 0. Within its group the arbiter
-grants the first asking lane at or above the pointer's port, wrapping from
-port N_LINE_PORTS - 1 to port 0, and then moves the group's pointer to the
-port after the granted one. A grant to the other group or to the host lane
-leaves the pointer where it is. The lane that holds the slot in progress
-does not ask for the next one, so one lane gets at most every other slot,
-which is still twice the rate of a 10 Gb/s lane.
+phase 3 for the slot that starts in the next cycle. It serves four groups in
+this order:
+
+1. the express lanes of 10 Gb/s ports (ports ``N_GMII`` and above),
+2. the express lanes of 1 Gb/s ports,
+3. the preemptable lanes,
+4. the host lane.
+
+Each of the first three groups has a round-robin pointer, which holds a port
+number and is reset to port 0. Within its group the arbiter grants the
+first asking lane at or above the pointer's port, wrapping from port
+N_LINE_PORTS - 1 to port 0, and then moves the group's pointer to the port
+after the granted one. A grant to another group leaves the pointer where it
+is. The lane that holds the slot in progress does not ask for the next one,
+so one lane gets at most every other slot, which is still twice the rate of
+a 10 Gb/s lane.
 
 A slot writes the lane's words in phases 0 to 3 into the cell taken from the
 free list, and stops after the frame's last word. The first slot of a frame
@@ -152,10 +158,20 @@ At full line rate on every port the write slots are busy 46% of the time
 with 64-byte frames, 88% with 65-byte frames (two cells each) and 61% with
 1,518-byte frames. A lane and its MAC hold 24 words between them (8 staged,
 16 in the MAC's rx FIFO), which is 110 cycles (27 slots) of a 10 Gb/s lane
-and ten times that on a 1 Gb/s lane. An express lane waits at most 10 slots
-for a cell (every other express lane and the slot in progress). A
-preemptable lane is served, round robin, in the slots that the express lanes
-leave. The tests below show no loss at full line rate on every port with
+and ten times that on a 1 Gb/s lane. A preemptable lane is served, round
+robin, in the slots that the express lanes leave.
+
+The wait of an express lane counts from the cycle in which it asks to the
+end of the slot that writes its cell. An express lane of a 10 Gb/s port
+waits at most 3 slots (33.3 ns): the rest of the slot in progress, one slot
+of the other 10 Gb/s express lane, and its own slot. An express lane of a 1
+Gb/s port waits behind the 10 Gb/s express lanes and each other 1 Gb/s
+express lane once. A 10 Gb/s express lane is served within 2 slots of
+asking and gets a cell at most every 4.6 slots from its MAC, so it never
+holds more than one cell waiting, and the two take at most 2 slots plus 43%
+of the slots that follow. With the slot in progress, the 7 other 1 Gb/s
+express lanes and its own slot, a 1 Gb/s express lane waits at most 20
+slots (222 ns). The tests below show no loss at full line rate on every port with
 64-byte, 65-byte and 1,518-byte frames, with each frame on a randomly chosen
 lane of its port.
 
@@ -264,10 +280,27 @@ FIFOs (express lanes, and the others) for the admission register, which
 takes an express frame first. Frames of the preemptable and host lanes are
 selected only while fewer than seven frames are between selection and
 admission, express frames while fewer than eight, so an express frame never
-waits for a place. An express frame that is ready is therefore selected in
-the next selection cycle, and then waits at most for the frame in the
-admission register and the frame being enqueued. Counted from its selection
-in cycle t:
+waits for a place. The fixed-latency stages hold frames of every lane in
+their order of selection, and a frame ahead of an express frame there costs
+it nothing beyond the stages' own latency.
+
+A kept frame leaves admission for one of two enqueue registers, one for
+frames of the express lanes and one for the others. The enqueue stage sends
+one copy per cycle, from the express register whenever it holds a frame, and
+from the other register in the cycles that the express register leaves. A
+register takes the next frame in the cycle in which its last copy leaves.
+A frame of a preemptable or host lane is taken into the admission register
+only when the other register is empty or sends its last copy in that cycle,
+so it moves on at the next admission and never holds an express frame
+back. An express frame therefore waits at most for the frame in the
+admission register (2 cycles) and for the copies of the express frame being
+enqueued, never for the copies of a frame of another lane. Copies of a
+frame of another lane may be enqueued before and after those of an express
+frame, which keeps the order per queue within each lane.
+
+Last cells are written at most one per write slot, and commit selects a
+frame every two cycles, so an express frame that is ready is selected within
+4 cycles. Counted from its selection in cycle t:
 
 .. list-table::
    :header-rows: 1
@@ -286,8 +319,9 @@ in cycle t:
    * - t + 10
      - replication outcome, frame written to the staging FIFO
    * - t + 12 or later
-     - admission, one frame every two cycles, then one enqueue per copy and
-       cycle
+     - admission, one frame every two cycles, express frames first
+   * - admission + 1 and later
+     - one copy per cycle, express copies first
 
 A frame is dropped with the first reason that applies:
 
@@ -326,7 +360,8 @@ A frame is dropped with the first reason that applies:
 A dropped frame's chain goes back to the free list. A kept frame is written
 to the frame table (tail, cell count, references = copies, its reserve and
 pool cells, the ports whose entry came from a reserve, the ingress port) and
-its copies are enqueued one per cycle in port order.
+its copies are enqueued one per cycle in port order, the copies of an
+express frame ahead of the copies still waiting from other lanes.
 
 Policing
 ^^^^^^^^
