@@ -96,6 +96,7 @@ module store_bench
 
   mtn_store #(
       .N_LINE_PORTS(N_LINE_PORTS),
+      .N_GMII      (N_GMII),
       .N_LANES     (N_LANES),
       .N_CELLS     (N_CELLS),
       .N_QENTRIES  (N_QENTRIES)
@@ -386,7 +387,7 @@ module store_bench
   int batch_wait = 0;
   int batches_done = 0;
   bit waiting[N_LANES];  // lanes of the batch not yet granted
-  int group_pointer[2] = '{-1, -1};  // express and preemptable, -1 until a grant
+  int group_pointer[3] = '{-1, -1, -1};  // 10G express, 1G express, preemptable, -1 until a grant
   int grants_checked = 0;
   int grants_wrapped = 0;  // grants that a fixed order from port 0 would not give
 
@@ -459,9 +460,16 @@ module store_bench
     endcase
   endtask
 
-  // Express lanes before preemptable lanes before the host lane. Within a
-  // group, the first waiting port from the pointer upward, and the pointer
-  // moves to the port after the grant.
+  // Express lanes of 10G ports, then express lanes of 1G ports, then
+  // preemptable lanes, then the host lane. Within a group, the first waiting
+  // port from the pointer upward, and the pointer moves to the port after the
+  // grant.
+  function automatic int group_of(int lane);
+    if (lane == HOST_LANE) return 3;
+    if (lane % 2 == 1) return 2;
+    return (lane / 2 >= N_GMII) ? 0 : 1;
+  endfunction
+
   task automatic check_grant(int lane);
     int group;
     int want_group;
@@ -472,18 +480,17 @@ module store_bench
       fail($sformatf("lane %0d granted a write slot before its batch was released", lane));
       return;
     end
-    group = (lane == HOST_LANE) ? 2 : lane % 2;
-    want_group = 2;
-    for (int p = 0; p < N_LINE_PORTS; p++) begin
-      if (waiting[2*p]) want_group = 0;
-      else if (waiting[2*p+1] && want_group == 2) want_group = 1;
+    group = group_of(lane);
+    want_group = 3;
+    for (int l = 0; l < HOST_LANE; l++) begin
+      if (waiting[l] && group_of(l) < want_group) want_group = group_of(l);
     end
     waiting[lane] = 1'b0;
     if (group != want_group) begin
       fail($sformatf("lane %0d granted while a lane of a higher priority group waited", lane));
       return;
     end
-    if (group == 2) return;
+    if (group == 3) return;
 
     port = lane / 2;
     if (group_pointer[group] >= 0) begin
@@ -492,15 +499,19 @@ module store_bench
       for (int i = 0; i < N_LINE_PORTS; i++) begin
         int p;
         p = (group_pointer[group] + i) % N_LINE_PORTS;
-        if ((waiting[2*p+group] || p == port) && want_port < 0) want_port = p;
-        if ((waiting[2*i+group] || i == port) && lowest < 0) lowest = i;
+        if (((waiting[2*p+group/2] && group_of(2 * p + group / 2) == group) || p == port) &&
+            want_port < 0)
+          want_port = p;
+        if (((waiting[2*i+group/2] && group_of(2 * i + group / 2) == group) || i == port) &&
+            lowest < 0)
+          lowest = i;
       end
       grants_checked++;
       if (want_port != lowest) grants_wrapped++;
       if (port != want_port)
         fail($sformatf(
              "%s lane of port %0d granted, the pointer at port %0d gives port %0d",
-             group == 0 ? "express" : "preemptable",
+             group == 2 ? "preemptable" : "express",
              port,
              group_pointer[group],
              want_port

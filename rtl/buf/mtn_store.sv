@@ -7,6 +7,7 @@ module mtn_store
   import mtn_store_pkg::*;
 #(
     parameter int unsigned N_LINE_PORTS = 10,
+    parameter int unsigned N_GMII = 8,  // ports below are 1G, the others 10G
     parameter int unsigned N_LANES = 2 * N_LINE_PORTS + 1,
     parameter int unsigned N_CELLS = 4096,
     parameter int unsigned N_QENTRIES = 4096,
@@ -160,6 +161,7 @@ module mtn_store
   // WRITE SIDE
   mtn_write_side #(
       .N_LINE_PORTS(N_LINE_PORTS),
+      .N_GMII      (N_GMII),
       .N_LANES     (N_LANES)
   ) u_write_side (
       .clk_i         (clk_i),

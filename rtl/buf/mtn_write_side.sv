@@ -7,6 +7,7 @@ module mtn_write_side
   import mtn_store_pkg::*;
 #(
     parameter int unsigned N_LINE_PORTS = 10,
+    parameter int unsigned N_GMII = 8,
     parameter int unsigned N_LANES = 2 * N_LINE_PORTS + 1,
     localparam int unsigned N_PORTS = N_LINE_PORTS + 1
 ) (
@@ -204,6 +205,7 @@ module mtn_write_side
   // SLOT GRANT
   mtn_slot_arbiter #(
       .N_LINE_PORTS(N_LINE_PORTS),
+      .N_GMII      (N_GMII),
       .N_LANES     (N_LANES)
   ) u_arbiter (
       .clk_i        (clk_i),

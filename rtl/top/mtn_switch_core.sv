@@ -349,6 +349,7 @@ module mtn_switch_core
 
   mtn_store #(
     .N_LINE_PORTS  (N_LINE_PORTS),
+    .N_GMII        (N_GMII),
     .N_LANES       (N_LANES),
     .N_CELLS       (N_CELLS),
     .N_QENTRIES    (N_QENTRIES),
