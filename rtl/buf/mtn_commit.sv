@@ -482,10 +482,14 @@ module mtn_commit
   logic    a_load;
   logic    a_express;
   logic    a_valid_q;
+  logic    a_express_q;
+  logic    other_enqueue_room;
 
   assign done_express = (done.lane != LANE_IDX_W'(HOST_LANE)) && !done.lane[0];
   assign staged_ready = done_express ? express_room : other_room;
-  assign a_load       = (express_valid || other_valid) && (!a_valid_q || a_move);
+  // A frame of another lane is loaded only when its enqueue register will be
+  // free, so it never holds the admission register against an express frame.
+  assign a_load       = (express_valid || (other_valid && other_enqueue_room)) && (!a_valid_q || a_move);
   assign a_express    = express_valid;
 
   mtn_sync_fifo #(
@@ -528,12 +532,14 @@ module mtn_commit
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      a_valid_q <= 1'b0;
-      a         <= '0;
-      a_count   <= '0;
+      a_valid_q   <= 1'b0;
+      a_express_q <= 1'b0;
+      a           <= '0;
+      a_count     <= '0;
     end else begin
       a_valid_q <= a_load || (a_valid_q && !a_move);
       if (a_load) begin
+        a_express_q <= a_express;
         a       <= a_express ? express_head.frame : other_head.frame;
         a_count <= a_express ? express_head.count : other_head.count;
       end
@@ -552,7 +558,9 @@ module mtn_commit
       .a_planned_i        (a_count.planned),
       .a_kept_i           (a_count.kept),
       .a_removed_i        (a_count.removed),
+      .a_express_i        (a_express_q),
       .a_move_o           (a_move),
+      .other_room_o       (other_enqueue_room),
       .pool_room_i        (pool_room_i),
       .res_room_i         (res_room_i),
       .queue_cells_i      (queue_cells_i),

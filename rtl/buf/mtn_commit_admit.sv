@@ -19,7 +19,9 @@ module mtn_commit_admit
     input  logic          [3:0] a_planned_i,  // copy count D
     input  logic          [3:0] a_kept_i,     // copies left by recovery
     input  logic          [3:0] a_removed_i,  // copies removed by recovery
+    input  logic                a_express_i,  // the frame came from an express lane
     output logic                a_move_o,
+    output logic                other_room_o,  // a frame of another lane may be loaded
 
     // admission state
     input logic                                  pool_room_i,
@@ -72,24 +74,34 @@ module mtn_commit_admit
   staged_frame_t a;
   logic          a_valid;
   logic          a_move;
-  logic          c2_valid_q;
-  pending_t      c2_q;
-  logic          e_valid_q;
-  pending_t      e_q;
-  logic          e_last;
-  logic          c2_move;
-  logic          c2_free;
+  logic          express_valid_q;  // express frame whose copies are enqueued
+  pending_t      express_q;
+  logic          other_valid_q;  // frame of another lane whose copies are enqueued
+  pending_t      other_q;
+  logic          express_last;
+  logic          other_last;
+  logic          express_free;
+  logic          other_free;
+  pending_t      copy_frame;  // frame of the copy enqueued in this cycle
 
   assign a        = a_i;
   assign a_valid  = a_valid_i;
   assign a_move_o = a_move;
 
-  assign e_last  = e_valid_q && ((e_q.mask & (e_q.mask - 1'b1)) == '0);
-  assign c2_move = c2_valid_q && (!e_valid_q || e_last);
-  assign c2_free = !c2_valid_q || c2_move;
+  // EXPRESS COPIES FIRST
+  // The express register sends a copy in every cycle in which it holds a
+  // frame, and the other register only in the cycles it leaves. Each is free
+  // for the next frame in the cycle its last copy leaves.
+  assign express_last = express_valid_q && ((express_q.mask & (express_q.mask - 1'b1)) == '0);
+  assign other_last   = other_valid_q && ((other_q.mask & (other_q.mask - 1'b1)) == '0);
+  assign express_free = !express_valid_q || express_last;
+  assign other_free   = !other_valid_q || (other_last && !express_valid_q);
+  assign other_room_o = other_free;
+  assign copy_frame   = express_valid_q ? express_q : other_q;
+
   // The charges of a frame reach the counters one cycle after it moves on, so
   // the next frame waits for them. This is the two-cycle loop of admission.
-  assign a_move  = a_valid && c2_free && !charge_valid_o;
+  assign a_move = a_valid && (a_express_i ? express_free : other_free) && !charge_valid_o;
 
   // ADMISSION
   decision_t                  dec;
@@ -348,23 +360,24 @@ module mtn_commit_admit
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      c2_valid_q <= 1'b0;
-      c2_q       <= '0;
-      e_valid_q  <= 1'b0;
-      e_q        <= '0;
+      express_valid_q <= 1'b0;
+      express_q       <= '0;
+      other_valid_q   <= 1'b0;
+      other_q         <= '0;
     end else begin
-      if (a_keep) begin
-        c2_valid_q <= 1'b1;
-        c2_q       <= a_pending;
-      end else if (c2_move) begin
-        c2_valid_q <= 1'b0;
+      if (a_keep && a_express_i) begin
+        express_valid_q <= 1'b1;
+        express_q       <= a_pending;
+      end else if (express_valid_q) begin
+        express_valid_q <= !express_last;
+        express_q.mask  <= express_q.mask & (express_q.mask - 1'b1);
       end
-      if (c2_move) begin
-        e_valid_q <= 1'b1;
-        e_q       <= c2_q;
-      end else if (e_valid_q) begin
-        e_valid_q <= !e_last;
-        e_q.mask  <= e_q.mask & (e_q.mask - 1'b1);
+      if (a_keep && !a_express_i) begin
+        other_valid_q <= 1'b1;
+        other_q       <= a_pending;
+      end else if (other_valid_q && !express_valid_q) begin
+        other_valid_q <= !other_last;
+        other_q.mask  <= other_q.mask & (other_q.mask - 1'b1);
       end
     end
   end
@@ -379,15 +392,15 @@ module mtn_commit_admit
   always_comb begin
     enq_port = '0;
     for (int p = N_PORTS - 1; p >= 0; p--) begin
-      if (e_q.mask[p]) begin
+      if (copy_frame.mask[p]) begin
         enq_port = port_t'(p);
       end
     end
   end
 
-  assign untag     = e_q.dec.untag_mask[enq_port];
+  assign untag     = copy_frame.dec.untag_mask[enq_port];
   assign host_copy = (enq_port == port_t'(N_LINE_PORTS));
-  assign has_tag   = e_q.dec.vlan_tagged || e_q.dec.priority_tagged;
+  assign has_tag   = copy_frame.dec.vlan_tagged || copy_frame.dec.priority_tagged;
 
   // A yellow copy that keeps its tag has the tag rewritten to set DEI.
   always_comb begin
@@ -398,60 +411,62 @@ module mtn_commit_admit
       vlan_op = VLAN_STRIP;
     end else if (!untag && !has_tag) begin
       vlan_op = VLAN_INSERT;
-    end else if (!untag && e_q.dec.priority_tagged) begin
+    end else if (!untag && copy_frame.dec.priority_tagged) begin
       vlan_op = VLAN_REWRITE;
-    end else if (!untag && e_q.yellow) begin
+    end else if (!untag && copy_frame.yellow) begin
       vlan_op = VLAN_REWRITE;
     end
   end
 
   always_comb begin
     rtag_op = RTAG_KEEP;
-    if (e_q.rtag_insert[enq_port]) begin
+    if (copy_frame.rtag_insert[enq_port]) begin
       rtag_op = RTAG_INSERT;
-    end else if (e_q.rtag_strip[enq_port] && e_q.dec.rtag_valid) begin
+    end else if (copy_frame.rtag_strip[enq_port] && copy_frame.dec.rtag_valid) begin
       rtag_op = RTAG_STRIP;
     end
   end
 
   always_comb begin
     len_t length;
-    length = e_q.length;
+    length = copy_frame.length;
     if (vlan_op == VLAN_INSERT) begin
       length = length + len_t'(4);
     end else if (vlan_op == VLAN_STRIP) begin
       length = length - len_t'(4);
     end
-    if ((rtag_op == RTAG_INSERT) && !e_q.dec.rtag_valid) begin
+    if ((rtag_op == RTAG_INSERT) && !copy_frame.dec.rtag_valid) begin
       length = length + len_t'(6);
     end else if (rtag_op == RTAG_STRIP) begin
       length = length - len_t'(6);
     end
     enq_o                    = '0;
     enq_o.port               = enq_port;
-    enq_o.tclass             = e_q.dec.tclass;
-    enq_o.copy.head          = e_q.head;
+    enq_o.tclass             = copy_frame.dec.tclass;
+    enq_o.copy.head          = copy_frame.head;
     enq_o.copy.wire_length   = length;
     enq_o.copy.edit.vlan_op  = vlan_op;
-    enq_o.copy.edit.vid      = e_q.dec.vid;
-    enq_o.copy.edit.pcp      = e_q.dec.pcp;
-    enq_o.copy.edit.dei      = e_q.dec.dei || e_q.yellow;
+    enq_o.copy.edit.vid      = copy_frame.dec.vid;
+    enq_o.copy.edit.pcp      = copy_frame.dec.pcp;
+    enq_o.copy.edit.dei      = copy_frame.dec.dei || copy_frame.yellow;
     enq_o.copy.edit.rtag_op  = rtag_op;
-    enq_o.copy.edit.rtag_seq = e_q.dec.rtag_seq;
-    enq_o.copy.edit.length   = e_q.length;
-    enq_o.copy.stream_valid  = e_q.dec.stream_valid;
-    enq_o.copy.stream        = e_q.dec.stream;
-    enq_o.copy.ingress_ts    = e_q.ts;
-    enq_o.copy.src_port      = e_q.src_port;
-    enq_o.copy.host_reason   = e_q.dec.host_reason;
-    enq_o.copy.ts_req        = e_q.dec.ts_req;
-    enq_o.copy.ts_tag        = e_q.dec.ts_tag;
+    enq_o.copy.edit.rtag_seq = copy_frame.dec.rtag_seq;
+    enq_o.copy.edit.length   = copy_frame.length;
+    enq_o.copy.stream_valid  = copy_frame.dec.stream_valid;
+    enq_o.copy.stream        = copy_frame.dec.stream;
+    enq_o.copy.ingress_ts    = copy_frame.ts;
+    enq_o.copy.src_port      = copy_frame.src_port;
+    enq_o.copy.host_reason   = copy_frame.dec.host_reason;
+    enq_o.copy.ts_req        = copy_frame.dec.ts_req;
+    enq_o.copy.ts_tag        = copy_frame.dec.ts_tag;
   end
 
-  assign enq_valid_o = e_valid_q;
+  assign enq_valid_o = express_valid_q || other_valid_q;
 
   // ASSERTIONS
-  `MTN_ASSERT_NEVER(EnqueueEmptyMask, e_valid_q && (e_q.mask == '0), clk_i, rst_ni)
+  `MTN_ASSERT_NEVER(EnqueueEmptyMask, enq_valid_o && (copy_frame.mask == '0), clk_i, rst_ni)
+  `MTN_ASSERT_NEVER(KeptIntoBusyRegister, a_keep && (a_express_i ? !express_free : !other_free),
+                    clk_i, rst_ni)
   `MTN_ASSERT(CopiesCounted, a_valid && !dropped |-> (copies == 4'($countones(accept))), clk_i,
               rst_ni)
   `MTN_ASSERT(PoolEntriesCounted, a_valid |-> (pool_count == 4'($countones(pool_entry))), clk_i,
