@@ -80,14 +80,15 @@ module mtn_read_engine #(
   localparam int unsigned WORD_BYTES = mtn_pkg::WORD_BYTES;
   localparam int unsigned WORDS_PER_CELL = mtn_pkg::WORDS_PER_CELL;
 
-  // Read tiers, served in this order
+  // Read tiers, served in this order. Urgent lanes and express starts of one
+  // speed share a round robin, so each waits for every other lane of its
+  // speed at most once.
   localparam int unsigned TIER_BURST = 0;
-  localparam int unsigned TIER_URGENT_XGMII = 1;
-  localparam int unsigned TIER_URGENT_GMII = 2;
-  localparam int unsigned TIER_EXPRESS = 3;
-  localparam int unsigned TIER_PREEMPT = 4;
-  localparam int unsigned TIER_HOST = 5;
-  localparam int unsigned NUM_TIERS = 6;
+  localparam int unsigned TIER_FAST = 1;  // 10G: urgent lanes, express starts
+  localparam int unsigned TIER_SLOW = 2;  // 1G: urgent lanes, express starts
+  localparam int unsigned TIER_OTHER = 3;
+  localparam int unsigned TIER_HOST = 4;
+  localparam int unsigned NUM_TIERS = 5;
 
   // LANE STATE
   logic [NUM_TX_LANES-1:0] act_valid_q;  // reserved at dequeue
@@ -191,8 +192,10 @@ module mtn_read_engine #(
 
   // READ REQUESTS
   // Urgent lanes have a frame on the wire and a FIFO below its low-water
-  // mark. A lane that starts a copy gets its first START_CELLS cells in
-  // consecutive slots, and no other copy starts meanwhile.
+  // mark. They share the tier of their speed with the express lanes that
+  // start a copy, 10G before 1G. A lane that starts a copy gets its first
+  // START_CELLS cells in consecutive slots, and no other copy starts
+  // meanwhile.
   //
   // A preemptable copy starts only once the express copy of its port has
   // its first word in the FIFO. Admission of the express copy counted the
@@ -211,7 +214,9 @@ module mtn_read_engine #(
     tier_request = '0;
     for (int l = 0; l < NUM_TX_LANES; l++) begin
       logic xgmii;
+      logic express_start;
       xgmii = (l != HOST_LANE) && (32'(port_of(l)) >= N_GMII);
+      express_start = (l != HOST_LANE) && (l % 2 == 0) && !started_q[l] && !burst_active_q;
       can_read[l] = act_ready_q[l] && !abort_q[l] && !port_blocked_i[port_of(l)] &&
           (req_bytes_q[l] != '0) && req_known_q[l] && space_ok_q[l] &&
           (started_q[l] || !express_waits[l]);
@@ -219,13 +224,12 @@ module mtn_read_engine #(
         if (burst_active_q && (32'(burst_lane_q) == l)) begin
           tier_request[TIER_BURST][l] = 1'b1;
         end
-        if (urgent_q[l]) begin
-          tier_request[xgmii?TIER_URGENT_XGMII : TIER_URGENT_GMII][l] = 1'b1;
-        end
         if (l == HOST_LANE) begin
           tier_request[TIER_HOST][l] = 1'b1;
+        end else if (urgent_q[l] || express_start) begin
+          tier_request[xgmii?TIER_FAST : TIER_SLOW][l] = 1'b1;
         end else if (started_q[l] || !burst_active_q) begin
-          tier_request[(l%2==0)?TIER_EXPRESS : TIER_PREEMPT][l] = 1'b1;
+          tier_request[TIER_OTHER][l] = 1'b1;
         end
       end
     end
@@ -516,6 +520,9 @@ module mtn_read_engine #(
   `MTN_ASSERT_NEVER(DropWhileHeld, finish_valid && abort_q[finish_lane] &&
                     !sof_pushed_q[finish_lane] && !event_ready_i, clk_i, rst_ni)
   `MTN_COVER(BurstServed, burst_active_q && grant && (grant_tier == 3'(TIER_BURST)), clk_i, rst_ni)
-  `MTN_COVER(UrgentServed, grant && (grant_tier == 3'(TIER_URGENT_XGMII)), clk_i, rst_ni)
+  `MTN_COVER(FastServed, grant && (grant_tier == 3'(TIER_FAST)), clk_i, rst_ni)
+  `MTN_COVER(SlowServed, grant && (grant_tier == 3'(TIER_SLOW)), clk_i, rst_ni)
+  `MTN_ASSERT_NEVER(StartDuringBurst, grant && burst_active_q && (grant_lane != burst_lane_q) &&
+                    !started_q[grant_lane] && (32'(grant_lane) != HOST_LANE), clk_i, rst_ni)
 
 endmodule
