@@ -67,7 +67,7 @@ module mtn_egress_regs #(
   localparam logic [11:0] MAX_SDU_BASE = 12'hc00;
 
   // Path bounds after reset, in ns (express, preemptable)
-  localparam logic [15:0] PATH_EXPRESS_XGMII = 16'd790;
+  localparam logic [15:0] PATH_EXPRESS_XGMII = 16'd145;
   localparam logic [15:0] PATH_EXPRESS_GMII = 16'd800;
   localparam logic [15:0] PATH_PREEMPT_XGMII = 16'd3340;
   localparam logic [15:0] PATH_PREEMPT_GMII = 16'd3350;
