@@ -466,6 +466,197 @@ The figures below come from the runs named, on seed 1 unless noted.
      - 1,024, 6
      - ``tb_top_streams``
 
+Express latency by stage
+========================
+
+A passive monitor (``dv/top/tb_latency_monitor.sv``, on with
+``+latency_monitor``) follows every express frame through the switch. It is
+the one part of the testbench that reads internal signals, by hierarchical
+reference, and it drives nothing and checks nothing. It takes the frame's
+last ingress byte and its egress SFD from the pins as the partners count
+them, so its total equals the test's own figure, and matches each frame by
+the id in its trailer on both wires. At the end of the run it prints, per
+egress speed, the maximum and mean of each stage and the stages of the worst
+frames. The stages are:
+
+* MAC rx and rx crossing, from the last byte on the wire to the last word
+  out of the rx crossing,
+* write slot and cell write, to the write of the last word,
+* forwarding, the wait for the decision after the last write,
+* commit selection, fixed stages (policing and replication), admission wait
+  and admission to enqueue of the copy,
+* scheduler selection, from the enqueue to the copy loaded on its lane,
+* read slot wait, to the request of its first cell,
+* read and FIFO write, to its first word in the tx FIFO,
+* tx crossing, to the first word taken by MAC tx,
+* tag editor, to the first edited word offered to the framer,
+* framer wait, to the first preamble byte, which holds the preemptable tail
+  and the IFG,
+* preamble to SFD.
+
+The table gives the worst express frame per speed of ``tb_perf_tsn_1518``
+and ``tb_perf_tsn_mixed`` (seed 1, ``+divide=20``, 48 frames at 1G and 98
+at 10G in each run), before and after the write slots, commit enqueue and
+read slots were ranked by speed with express traffic first. All times are in
+ns. These are short runs, so the figures show where the time goes and are
+not results.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - 1518, 10G, before
+     - 1518, 10G, after
+     - 1518, 1G, before
+     - 1518, 1G, after
+     - mixed, 10G, before
+     - mixed, 10G, after
+     - mixed, 1G, before
+     - mixed, 1G, after
+   * - MAC rx and rx crossing
+     - 20.5
+     - 18.9
+     - 31.0
+     - 30.3
+     - 39.8
+     - 40.2
+     - 31.8
+     - 31.8
+   * - write slot and cell write
+     - 19.4
+     - 27.8
+     - 25.0
+     - 141.7
+     - 19.4
+     - 13.9
+     - 13.9
+     - 13.9
+   * - forwarding
+     - 0
+     - 0
+     - 0
+     - 0
+     - 22.2
+     - 22.2
+     - 0
+     - 0
+   * - commit selection
+     - 5.6
+     - 5.6
+     - 5.6
+     - 5.6
+     - 2.8
+     - 2.8
+     - 5.6
+     - 5.6
+   * - commit fixed stages
+     - 27.8
+     - 27.8
+     - 27.8
+     - 27.8
+     - 27.8
+     - 27.8
+     - 27.8
+     - 27.8
+   * - admission wait
+     - 5.6
+     - 5.6
+     - 5.6
+     - 5.6
+     - 5.6
+     - 5.6
+     - 5.6
+     - 5.6
+   * - admission to enqueue
+     - 5.6
+     - 2.8
+     - 5.6
+     - 2.8
+     - 5.6
+     - 2.8
+     - 5.6
+     - 2.8
+   * - scheduler selection
+     - 16.7
+     - 16.7
+     - 16.7
+     - 16.7
+     - 16.7
+     - 16.7
+     - 16.7
+     - 16.7
+   * - read slot wait
+     - 369.4
+     - 5.6
+     - 713.9
+     - 283.3
+     - 13.9
+     - 5.6
+     - 25.0
+     - 5.6
+   * - read and FIFO write
+     - 11.1
+     - 11.1
+     - 11.1
+     - 11.1
+     - 11.1
+     - 11.1
+     - 11.1
+     - 11.1
+   * - tx crossing
+     - 18.7
+     - 13.9
+     - 22.3
+     - 21.4
+     - 15.3
+     - 18.9
+     - 18.3
+     - 16.5
+   * - tag editor
+     - 19.2
+     - 19.2
+     - 24.0
+     - 24.0
+     - 19.2
+     - 19.2
+     - 24.0
+     - 24.0
+   * - framer wait (preemptable tail)
+     - 32.0
+     - 80.0
+     - 16.0
+     - 152.0
+     - 99.2
+     - 73.6
+     - 648.0
+     - 656.0
+   * - preamble to SFD
+     - 0
+     - 0
+     - 56.0
+     - 56.0
+     - 0
+     - 0
+     - 56.0
+     - 56.0
+   * - total
+     - 551.5
+     - 234.8
+     - 960.4
+     - 778.1
+     - 298.5
+     - 260.3
+     - 889.2
+     - 873.2
+
+Before the change, a 10G express start waited in the read arbiter behind the
+urgent lanes of every 1G port and took its turn with the 1G express lanes
+that were filling their FIFOs. The largest stage maxima after the change
+(over all frames, not only the worst) are the 1G write slot (172 ns), the
+1G read slot wait (283 ns) and the preemptable tail (240 ns at 1G with
+1,518-byte frames, 656 ns with mixed sizes, 80 ns at 10G), all within the
+bounds of the express latency budget in the egress specification.
+
 Cover points
 ============
 
