@@ -278,9 +278,9 @@ commit in arrival order.
 A frame goes through fixed-latency stages, then waits in one of two staging
 FIFOs (express lanes, and the others) for the admission register, which
 takes an express frame first. Frames of the preemptable and host lanes are
-selected only while fewer than seven frames are between selection and
-admission, express frames while fewer than eight, so an express frame never
-waits for a place. The fixed-latency stages hold frames of every lane in
+selected only while fewer than seven of them are between selection and
+admission, express frames while fewer than eight express frames are, so an
+express frame never waits for a place held by a frame of another lane. The fixed-latency stages hold frames of every lane in
 their order of selection, and a frame ahead of an express frame there costs
 it nothing beyond the stages' own latency.
 
