@@ -86,10 +86,10 @@ module mtn_commit
   localparam int unsigned PSFP_LATENCY = 4;
   localparam int unsigned FRER_LATENCY = 8;
   // Frames between selection and admission. Frames of the preemptable and
-  // host lanes are selected while fewer than STAGED_FRAMES are in flight,
-  // express frames while fewer than one more, so an express frame never
-  // waits for a place. Each staging FIFO holds every frame that may be in
-  // flight for it.
+  // host lanes are selected while fewer than STAGED_FRAMES of them are in
+  // flight, express frames while fewer than one more express frames are, so
+  // frames of other lanes never hold an express frame back. Each staging FIFO
+  // holds every frame that may be in flight for it.
   localparam int unsigned STAGED_FRAMES = 7;
   localparam int unsigned STAGED_W = $clog2(STAGED_FRAMES + 2);
 
@@ -138,8 +138,12 @@ module mtn_commit
   logic                        a_valid;
   staged_frame_t               a;
   logic                        a_move;
+  logic                        a_express_q;  // the frame in admission is express
   logic                        selected_q;
-  logic       [  STAGED_W-1:0] in_flight_q;
+  logic       [  STAGED_W-1:0] express_flight_q;
+  logic       [  STAGED_W-1:0] other_flight_q;
+  logic                        express_go;
+  logic                        other_go;
   logic                        front_init_done;
   logic                        select;
   logic       [LANE_IDX_W-1:0] select_lane;
@@ -191,12 +195,12 @@ module mtn_commit
     end
   end
 
-  assign select = !selected_q && front_init_done &&
-      ((express_found && (in_flight_q < STAGED_W'(STAGED_FRAMES + 1))) ||
-       (other_found && (in_flight_q < STAGED_W'(STAGED_FRAMES))));
+  assign express_go = express_found && (express_flight_q < STAGED_W'(STAGED_FRAMES + 1));
+  assign other_go = other_found && (other_flight_q < STAGED_W'(STAGED_FRAMES));
+  assign select = !selected_q && front_init_done && (express_go || other_go);
 
   always_comb begin
-    if (express_found) begin
+    if (express_go) begin
       select_lane = LANE_IDX_W'({express_pick, 1'b0});
     end else if (other_pick == OTHER_W'(N_LINE_PORTS)) begin
       select_lane = LANE_IDX_W'(HOST_LANE);
@@ -216,12 +220,16 @@ module mtn_commit
     if (!rst_ni) begin
       express_ptr_q <= '0;
       other_ptr_q   <= '0;
-      selected_q    <= 1'b0;
-      in_flight_q   <= '0;
+      selected_q       <= 1'b0;
+      express_flight_q <= '0;
+      other_flight_q   <= '0;
     end else begin
-      selected_q  <= select;
-      in_flight_q <= in_flight_q + STAGED_W'(select) - STAGED_W'(a_move);
-      if (select && express_found) begin
+      selected_q <= select;
+      express_flight_q <= express_flight_q + STAGED_W'(select && express_go) -
+          STAGED_W'(a_move && a_express_q);
+      other_flight_q <= other_flight_q + STAGED_W'(select && !express_go) -
+          STAGED_W'(a_move && !a_express_q);
+      if (select && express_go) begin
         express_ptr_q <= (express_pick == PORT_IDX_W'(N_LINE_PORTS - 1)) ? '0 : express_pick + 1'b1;
       end else if (select) begin
         other_ptr_q <= (other_pick == OTHER_W'(N_LINE_PORTS)) ? '0 : other_pick + 1'b1;
@@ -482,7 +490,6 @@ module mtn_commit
   logic    a_load;
   logic    a_express;
   logic    a_valid_q;
-  logic    a_express_q;
   logic    other_enqueue_room;
 
   assign done_express = (done.lane != LANE_IDX_W'(HOST_LANE)) && !done.lane[0];
