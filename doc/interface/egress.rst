@@ -454,14 +454,16 @@ burst slot, the 15 other 1 Gb/s lanes once each and the burst slots of the
 7 other 1 Gb/s express lanes. That is 34 slots on the 53.5% of the slots
 that group 2 leaves, 64 slots in all.
 
-An urgent 10 Gb/s lane that has been served gets a cell at least every 4
-slots, and sends a cell in no less than 17 cycles, so its level does not
-fall further while it is urgent. The level of a started copy therefore stays
-above zero until its last cell has been read, and express lanes that start
-new copies cannot hold back a preemptable copy already on the wire. The
-start threshold holds for the same reason: the second cell of a burst
-follows the first in the next slot, and a 1 Gb/s lane sends its first cell
-in 576 ns with its preamble.
+An urgent 10 Gb/s lane that has been served gets its next cell within 4
+slots, apart from the start and burst slots of the express copies of the two
+10 Gb/s ports, which come once per copy and cost at most 2 more slots. It
+sends a cell in no less than 17 cycles, so its level falls by at most 2
+words while it is urgent and then no further. The level of a started copy
+therefore stays above zero until its last cell has been read, and express
+lanes that start new copies cannot hold back a preemptable copy already on
+the wire. The start threshold holds for the same reason: the second cell of
+a burst follows the first in the next slot, and a 1 Gb/s lane sends its
+first cell in 576 ns with its preamble.
 
 Path bound from selection to the wire
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
