@@ -657,6 +657,12 @@ that were filling their FIFOs. The largest stage maxima after the change
 1,518-byte frames, 656 ns with mixed sizes, 80 ns at 10G), all within the
 bounds of the express latency budget in the egress specification.
 
+With a tenth of the frames (seed 1, ``+divide=10``, 96 express frames at 1G
+and 196 at 10G per run) and the same design, ``tb_perf_tsn_1518`` passes
+with at most 778.1 ns at 1G and 247.3 ns at 10G, and ``tb_perf_tsn_mixed``
+with at most 752.8 ns and 265.3 ns. The full-size runs have not been
+repeated since the change.
+
 Cover points
 ============
 
