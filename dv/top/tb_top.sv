@@ -40,6 +40,7 @@ module tb_top;
   end
 
   // TESTS
+  `include "tb_perf_cyclic.svh"
   `include "tb_perf_latency.svh"
   `include "tb_perf_linerate.svh"
   `include "tb_perf_tsn.svh"

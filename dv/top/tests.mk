@@ -8,6 +8,7 @@ TOP_HARNESS_TESTS := tb_top_cell tb_top_egress_rate tb_top_exhaust tb_top_exhaus
   tb_top_tsfifo tb_top_unicast tb_top_vlan tb_top_gate_midframe tb_top_reset_alltx tb_top_jumbo \
   tb_perf_latency tb_perf_linerate_64 tb_perf_linerate_1518 tb_perf_linerate_mixed \
   tb_perf_tsn_64 tb_perf_tsn_1518 tb_perf_tsn_mixed
+TOP_HARNESS_TESTS += tb_perf_cyclic
 
 HARNESS_TESTS += $(TOP_HARNESS_TESTS)
 $(foreach t,$(TOP_HARNESS_TESTS),$(eval HARNESS_$(t) := dv/top/tb_top))
