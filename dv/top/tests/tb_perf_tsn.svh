@@ -60,6 +60,14 @@ if (1) begin : tb_perf_tsn
   // would lock so that the 1G express frames always found their egress idle.
   // The extra slot lets the R_k copies drift through the 1G pattern.
   //
+  // A short run (+divide) sends too few frames for that drift of 0.4 1G slots
+  // a 1G pattern to cross the pattern, and the express frames of some ports
+  // then never meet an R_k copy on the wire, so no frame is preempted there.
+  // The short runs take a second class 0 slot at 41 (42 slots, a drift of 0.8
+  // slots a pattern), which sweeps every R_k copy through the whole 1G pattern
+  // in a twentieth of the frames. Their egress load is 0.867 at 1G and 0.910
+  // at 10G.
+  //
   // Offered load per egress port, as a share of its line rate (64-byte
   // frames, 84 bytes on the wire each; the replicated copies carry 6 more):
   //
@@ -518,9 +526,11 @@ if (1) begin : tb_perf_tsn
     endcase
   endfunction
 
+  int slots_10g = 41;  // 42 in a short run
+
   function automatic slot_e slot_10g(int slot);
-    int s = slot % 41;
-    if (s == 40) return SLOT_C0;
+    int s = slot % slots_10g;
+    if (s >= 40) return SLOT_C0;
     if (s % 5 == 0) return SLOT_R_EVEN;
     if (s == 2 || s == 22) return SLOT_EXPRESS;
     if (s % 5 == 3) return SLOT_C1;
@@ -538,10 +548,10 @@ if (1) begin : tb_perf_tsn
       if (is_xgmii(port)) begin
         slot_e kind = slot_10g(i);
         if (kind == SLOT_R_EVEN) begin
-          int k = (i % 41) / 5;
+          int k = (i % slots_10g) / 5;
           bit lead = (k % 2 == 0) == (port == 8);
-          frame = recovered_frame(port, u_h.station(k, 9), lead, i / 41, i + 41 >= slots, i,
-                                  length);
+          frame = recovered_frame(port, u_h.station(k, 9), lead, i / slots_10g,
+                                  i + slots_10g >= slots, i, length);
         end else frame = slot_frame(port, kind, i, length);
       end else begin
         slot_e kind = slot_1g(i);
@@ -668,6 +678,7 @@ if (1) begin : tb_perf_tsn
     void'($value$plusargs("divide=%d", divisor));
     frames_1g /= divisor;
     frames_10g /= divisor;
+    if (divisor > 1) slots_10g = 42;
     u_h.open_captures(name);
     u_h.watchdog_cycles = 400_000_000;
     u_h.release_all_resets();
