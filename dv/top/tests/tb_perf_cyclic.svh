@@ -82,7 +82,9 @@ if (1) begin : tb_perf_cyclic
   // Learns when a put frame really ends, so that the next express frame of
   // the port ends on its target
   task automatic learn(int port, tb_frame frame, real target_ns);
-    wait (frame.end_ps != 0);
+    real wait_ns = target_ns - $realtime;
+    if (wait_ns > 0.0) #(wait_ns * 1ns);
+    while (frame.end_ps == 0) #4ns;
     express_end_ns[port].push_back(real'(frame.end_ps) / 1000.0);
     correction_ns[port] += 0.5 * (real'(frame.end_ps) / 1000.0 - target_ns);
   endtask
