@@ -61,9 +61,11 @@ test: $(TEST_RUNS)
 # perf runs the full-size line-rate and latency runs (tb_perf_*), whose
 # figures are the measured results; they take up to hours and stay outside
 # CI. perf-short runs the same tests with the frame counts divided by
-# PERF_SHORT_DIVIDE, which still checks zero loss and every assertion, but its
-# figures are not results.
+# PERF_SHORT_DIVIDE, or by PERF_SHORT_DIVIDE_<test> where a test sets its own,
+# which still checks zero loss and every assertion, but its figures are not
+# results. tb_perf_latency has no frame count and runs at full size.
 PERF_SHORT_DIVIDE ?= 20
+perf_divide_of = $(or $(PERF_SHORT_DIVIDE_$(1)),$(PERF_SHORT_DIVIDE))
 PERF_ORDER := $(filter $(PERF_NAMES),$(LONG_TESTS)) $(filter-out $(LONG_TESTS),$(PERF_NAMES))
 PERF_SHORT_RUNS := $(foreach t,$(PERF_ORDER),$(foreach s,$(call seeds_of,$(t)),$(BUILD)/perf-short/$(t).$(s).log))
 
@@ -80,7 +82,7 @@ $(BUILD)/test/%.log: FORCE
 
 $(BUILD)/perf-short/%.log: FORCE
 	@mkdir -p $(dir $@) build/dv
-	@$(call sim_run,$(call list_of,$(basename $*)),$(call top_of,$(basename $*)),$(subst .,,$(suffix $*)),$@,$(DUT_$(basename $*)),$(call args_of,$(basename $*)) +divide=$(PERF_SHORT_DIVIDE)); \
+	@$(call sim_run,$(call list_of,$(basename $*)),$(call top_of,$(basename $*)),$(subst .,,$(suffix $*)),$@,$(DUT_$(basename $*)),$(call args_of,$(basename $*)) +divide=$(call perf_divide_of,$(basename $*))); \
 	  echo "exit $$?" >> $@
 
 # test-<name>: one test on its seeds
