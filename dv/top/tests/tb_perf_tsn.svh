@@ -60,13 +60,13 @@ if (1) begin : tb_perf_tsn
   // would lock so that the 1G express frames always found their egress idle.
   // The extra slot lets the R_k copies drift through the 1G pattern.
   //
-  // A short run (+divide) sends too few frames for that drift of 0.4 1G slots
-  // a 1G pattern to cross the pattern, and the express frames of some ports
-  // then never meet an R_k copy on the wire, so no frame is preempted there.
-  // The short runs take a second class 0 slot at 41 (42 slots, a drift of 0.8
-  // slots a pattern), which sweeps every R_k copy through the whole 1G pattern
-  // in a twentieth of the frames. Their egress load is 0.867 at 1G and 0.910
-  // at 10G.
+  // A short run (+divide) is too short for that drift, 0.4 1G slots per 1G
+  // pattern, to cross the pattern, so the express frames of some ports never
+  // meet an R_k copy on the wire and nothing is preempted there. Short runs
+  // add a second class 0 slot at 41 (42 slots, a drift of 0.8 slots per
+  // pattern), which carries every R_k copy through the whole 1G pattern in a
+  // twentieth of the frames. Their egress load is 0.867 at 1G and 0.910 at
+  // 10G.
   //
   // Offered load per egress port, as a share of its line rate (64-byte
   // frames, 84 bytes on the wire each; the replicated copies carry 6 more):
