@@ -43,7 +43,6 @@ module tb_top;
   end
 
   // TESTS
-  `include "tb_perf_cyclic.svh"
   `include "tb_perf_latency.svh"
   `include "tb_perf_linerate.svh"
   `include "tb_perf_tsn.svh"
@@ -74,4 +73,5 @@ module tb_top;
   `include "tb_top_gate_midframe.svh"
   `include "tb_top_reset_alltx.svh"
   `include "tb_top_jumbo.svh"
+  `include "tb_perf_cyclic.svh"
 endmodule

@@ -229,7 +229,9 @@ if (1) begin : tb_perf_cyclic
       join_none
     end
     #((real'(cycles) * CYCLE_NS) * 1ns);
-    u_h.wait_drained(5000);
+    // The drain stops after two quiet periods with no frame out, which must
+    // outlast a 1,518-byte frame on a 1G port (12.3 us)
+    u_h.wait_drained(10_000);
     end_ns = $realtime;
     foreach (u_h.scoreboard.matched[p]) expected_copies += u_h.scoreboard.matched[p];
     expected_copies += u_h.scoreboard.missing();

@@ -29,7 +29,9 @@ if (1) begin : tb_perf_linerate
       end
       total += n;
     end
-    u_h.wait_drained(5000);
+    // The drain stops after two quiet periods with no frame out, which must
+    // outlast a 1,518-byte frame on a 1G port (12.3 us)
+    u_h.wait_drained(10_000);
     end_ps = u_h.now_ps();
     for (int p = 0; p < N_LINE; p++)
       $display("%s: port %0d sent %0d, received %0d", name, p, line_sent[p], u_h.egress_seen[p]);

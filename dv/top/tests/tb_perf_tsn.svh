@@ -736,7 +736,9 @@ if (1) begin : tb_perf_tsn
     wait (line_sent[0] >= frames_1g / 2);
     foreach (CHANGED[i]) change_mid_run(CHANGED[i]);
 
-    u_h.wait_drained(5000);
+    // The drain stops after two quiet periods with no frame out, which must
+    // outlast a 1,518-byte frame on a 1G port (12.3 us)
+    u_h.wait_drained(10_000);
     end_ps = u_h.now_ps();
     polling = 1'b0;
     #3us;
