@@ -125,7 +125,7 @@ package sched_tb_pkg;
 
   function automatic longint path_ns(int unsigned port, bit preempt_lane);
     if (byte_ns[port] > 1.0) return preempt_lane ? 3350 : 800;
-    return preempt_lane ? 3340 : 790;
+    return preempt_lane ? 3340 : 145;
   endfunction
 
   function automatic int unsigned need_bytes(int unsigned port, int unsigned wire_length,
