@@ -128,12 +128,17 @@ if (1) begin : tb_top_merge_verify
     end
   endtask
 
+  // Polled every nanosecond rather than waited on, because Verilator
+  // evaluates such a wait from time 0, before the partner registers its
+  // receiver, and shares the wait among the forked watchers
   task automatic watch_verifies(int m);
     int seen = 0;
     forever begin
-      wait (partner_merge[PORT[m]].verifies != seen);
-      seen = partner_merge[PORT[m]].verifies;
-      verifies_at_ns[m].push_back(longint'($realtime));
+      #1ns;
+      if (partner_merge[PORT[m]].verifies != seen) begin
+        seen = partner_merge[PORT[m]].verifies;
+        verifies_at_ns[m].push_back(longint'($realtime));
+      end
     end
   endtask
 
