@@ -99,14 +99,17 @@ build-%: FORCE
 # coverage. $(call verilator_build,TEST,OBJ_DIR,OPTIONS) builds the harness
 # that holds TEST, and $(call verilator_run,TEST,OBJ_DIR,SEED) runs TEST on
 # SEED. A harness is built once for all its tests.
-# Every variable starts at zero, because Verilator's random start also reaches
-# the testbench's own variables and fails tb_bridge_ring.
+# Every variable starts from Verilator's random values on the run's seed,
+# the testbench's own module variables included, unlike the simulator, which
+# randomizes the switch core alone. Modules are not inlined, so that the ports
+# and gate lists share their code, and the lifetime passes are off, because
+# they took two thirds of the verilation time on the long test bodies.
 VERILATOR_SIM_OPTIONS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-  --x-assign unique --x-initial unique
+  --x-assign unique --x-initial unique -fno-inline -fno-life -fno-life-post
 verilator_build = $(VERILATOR) $(VERILATOR_SIM_OPTIONS) $(3) --top-module $(call top_of,$(1)) \
   -F $(call list_of,$(1)) --Mdir $(2)
-verilator_run = $(2)/V$(call top_of,$(1)) $(call args_of,$(1)) +verilator+seed+$(3) \
-  +verilator+rand+reset+0
+verilator_start = +verilator+seed+$(1) +verilator+rand+reset+2
+verilator_run = $(2)/V$(call top_of,$(1)) $(call args_of,$(1)) $(call verilator_start,$(3))
 
 # vtest-<name>: one test on its seeds under Verilator, in $(BUILD)/verilator
 VERILATOR_DIR := $(BUILD)/verilator

@@ -1,9 +1,9 @@
 # COVERAGE
-# Line and branch counts of the RTL under Verilator, over the top-level tests
-# of each variant. A harness is built once and each of its tests is picked at
-# run time, on the first of its seeds. The counts of a variant's runs are
-# merged over the files of its file list and must reach the threshold, and
-# the logs of the same runs must reach every cover point of the test plan.
+# Line and branch counts of the RTL under Verilator. A harness is built once
+# and each of its tests is picked at run time, on the first of its seeds. The
+# counts of a variant's runs are merged over the files of its file list and
+# must reach the threshold, and the logs of the runs must reach every cover
+# point of the test plan.
 
 COVERAGE_DIR := $(BUILD)/coverage
 COVERAGE_JOBS ?= 4
@@ -11,9 +11,11 @@ COVERAGE_THRESHOLD ?= 90
 COVERAGE_TIMEOUT ?= 1800
 
 # TESTS
-# The line-rate and latency runs (tb_perf_*) are left out, because they take
-# the longest.
-COVERAGE_TESTS_cell_switch = $(filter-out tb_perf_%,$(TOP_HARNESS_TESTS))
+# Under Verilator at -O0 the cell switch simulates about 0.26 us a CPU-second,
+# so a run of a millisecond costs an hour. The short top-level tests run here,
+# and the others stay in the simulator's test target alone.
+COVERAGE_TESTS_cell_switch := tb_top_smoke tb_top_unicast tb_top_vlan tb_top_trap tb_top_flood \
+  tb_top_host tb_top_learning tb_top_tsfifo
 COVERAGE_TESTS_drive_bridge := tb_bridge_ring tb_bridge_smoke tb_bridge_regs
 COVERAGE_VARIANTS := cell_switch drive_bridge
 COVERAGE_TESTS = $(foreach v,$(COVERAGE_VARIANTS),$(COVERAGE_TESTS_$(v)))
@@ -24,18 +26,20 @@ coverage_logs = $(foreach r,$(coverage_runs),$(COVERAGE_DIR)/run/$(r).log)
 coverage_test_of_top = $(firstword $(foreach t,$(COVERAGE_TESTS),$(if $(filter $(1),$(call top_of,$(t))),$(t))))
 
 # BUILD OPTIONS
-# The same options as the simulator's Verilator runs, with coverage. The model
-# is split into several files that this make's jobs compile side by side.
-# The model is compiled at -O0 (the runtime library at -O1), because the whole
-# switch is about 300 MB of C++ and -O1 compiles it several times slower.
+# The simulator's Verilator options with coverage, and the testbench's own
+# lines left uncounted (testbench.vlt). Modules are not inlined, so that the
+# ten ports and 32 gate lists share their code, and the lifetime passes are
+# off, which took two thirds of the verilation time on the long test bodies
+# for no gain at -O0. The model is compiled at -O0 because its runs take less
+# than a build at -O1 would add.
 COVERAGE_GROUPS ?= 8
 COVERAGE_OPTIONS = $(filter-out --binary,$(VERILATOR_SIM_OPTIONS)) --cc --exe --main \
-  --coverage-line --coverage-user --output-groups $(COVERAGE_GROUPS)
+  --coverage-line --coverage-user --output-groups $(COVERAGE_GROUPS) dv/coverage/testbench.vlt
 COVERAGE_MAKE_OPTIONS := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
-# The Verilator runtime is the same in every build, so a compiler cache, where
-# installed, compiles it only once.
-COVERAGE_CACHE := $(if $(shell command -v ccache),OBJCACHE=ccache CCACHE_DIR=$(abspath $(COVERAGE_DIR))/ccache)
+# A sub-make shares the jobs of the make that calls it, or takes
+# COVERAGE_JOBS when called alone
+coverage_jobs = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j $(COVERAGE_JOBS))
 
 .PHONY: coverage coverage-points
 coverage: FORCE
@@ -44,12 +48,12 @@ coverage: FORCE
 	@$(foreach v,$(COVERAGE_VARIANTS),$(foreach t,$(COVERAGE_TESTS_$(v)), \
 	  echo "$(t).$(call coverage_seed,$(t)) $(v)" >> $(COVERAGE_DIR)/runs.txt;))
 	@start=$$(date +%s); status=0; \
-	  $(MAKE) --no-print-directory -k -j $(COVERAGE_JOBS) $(coverage_logs) || status=1; \
+	  $(MAKE) --no-print-directory -k $(coverage_jobs) $(coverage_logs) || status=1; \
 	  dv/scripts/summarize_tests $(COVERAGE_DIR)/run $(coverage_logs) || status=1; \
 	  dv/coverage/report --dir $(COVERAGE_DIR) --runs $(COVERAGE_DIR)/runs.txt \
 	    --threshold $(COVERAGE_THRESHOLD) || status=1; \
 	  $(MAKE) --no-print-directory coverage-points || status=1; \
-	  echo "coverage: $$(( $$(date +%s) - start )) s with $(COVERAGE_JOBS) jobs"; \
+	  echo "coverage: $$(( $$(date +%s) - start )) s"; \
 	  exit $$status
 
 # BUILD
@@ -62,35 +66,36 @@ $(COVERAGE_DIR)/%/built: FORCE
 	@$(VERILATOR) $(COVERAGE_OPTIONS) --top-module $* -F $(call list_of,$(call coverage_test_of_top,$*)) \
 	  --Mdir $(dir $@)obj > $(dir $@)build.log 2>&1 \
 	  || { echo "coverage build of $* failed:"; grep -m 20 -E "%Error" $(dir $@)build.log; exit 1; }
-	@$(MAKE) --no-print-directory -C $(dir $@)obj -f V$*.mk $(COVERAGE_MAKE_OPTIONS) $(COVERAGE_CACHE) \
+	@$(MAKE) --no-print-directory -C $(dir $@)obj -f V$*.mk $(COVERAGE_MAKE_OPTIONS) \
 	  >> $(dir $@)build.log 2>&1 \
 	  || { echo "coverage build of $* failed:"; grep -m 20 -E "error" $(dir $@)build.log; exit 1; }
 	@touch $@
 
 # RUN
-# Every variable starts at zero. Verilator's random start reaches the
-# testbench's own variables as well, not the switch core alone as in the
-# simulator, and tb_bridge_ring fails under it. A run passes on exit 0 with
-# its PASS line and no error message, and one that the time-out stops fails.
+# Every variable starts from Verilator's random values on the run's seed. A
+# run passes on exit 0 with its PASS line and no error message, and one that
+# the time-out stops fails.
 .SECONDEXPANSION:
 $(COVERAGE_DIR)/run/%.log: $(COVERAGE_DIR)/$$(call top_of,$$(basename $$*))/built FORCE
 	@mkdir -p $(dir $@)
 	@timeout $(COVERAGE_TIMEOUT) \
 	  $(COVERAGE_DIR)/$(call top_of,$(basename $*))/obj/V$(call top_of,$(basename $*)) \
-	  $(call args_of,$(basename $*)) +verilator+seed+$(subst .,,$(suffix $*)) +verilator+rand+reset+0 \
+	  $(call args_of,$(basename $*)) $(call verilator_start,$(subst .,,$(suffix $*))) \
 	  +verilator+coverage+file+$(COVERAGE_DIR)/run/$*.dat > $@ 2>&1; \
 	  status=$$?; \
 	  if grep -q "%Error" $@; then status=1; fi; \
 	  echo "exit $$status" >> $@
 
 # TEST PLAN COVER POINTS
-# Read from the logs of the coverage runs
+# Read from the log of a test's coverage run, or from the simulator's runs of
+# a test that does not run under coverage
 COVER_POINTS := dv/coverage/cover_points.tsv
 COVER_POINT_TESTS := $(shell awk -F'\t' 'NR > 1 && NF && !/^\#/ {print $$1}' $(COVER_POINTS) | sort -u)
+COVER_POINT_LOGS = $(foreach t,$(filter $(COVERAGE_TESTS),$(COVER_POINT_TESTS)),$(COVERAGE_DIR)/run/$(t).$(call coverage_seed,$(t)).log) \
+  $(call runs_of,$(filter-out $(COVERAGE_TESTS),$(COVER_POINT_TESTS)))
 
-coverage-points: FORCE
-	@dv/coverage/check_points $(COVER_POINTS) \
-	  $(foreach t,$(COVER_POINT_TESTS),$(COVERAGE_DIR)/run/$(t).$(call coverage_seed,$(t)).log)
+coverage-points: $$(call runs_of,$$(filter-out $$(COVERAGE_TESTS),$$(COVER_POINT_TESTS)))
+	@dv/coverage/check_points $(COVER_POINTS) $(COVER_POINT_LOGS)
 
 # The same points from the simulator's runs of the test target, all seeds
 test-points: $$(call runs_of,$$(COVER_POINT_TESTS))
