@@ -9,6 +9,8 @@ module mtn_clock_gate (
     output logic clk_o
 );
 
+  // Instantiated by neither variant, and counted in its own unit bench alone
+  // verilator coverage_off
   logic enable_latched;
 
   always_latch begin
@@ -20,5 +22,6 @@ module mtn_clock_gate (
   assign clk_o = clk_i && enable_latched;
 
   `MTN_ASSERT_KNOWN(EnableKnown, en_i || test_en_i, clk_i, 1'b1)
+  // verilator coverage_on
 
 endmodule

@@ -23,6 +23,10 @@ module mtn_gate_watch #(
   localparam int unsigned TICK_W = 4;
   localparam logic [RUN_W-1:0] RUN_MAX = '1;
 
+  // Built with external gates alone, which neither variant has, and counted
+  // in the egress unit benches
+  // verilator coverage_off
+
   // 10^9 is a multiple of 16, so the low ns bits step by the same amount
   // across a second boundary.
   logic [mtn_pkg::EPOCH_W-1:0] epoch_q;
@@ -111,5 +115,6 @@ module mtn_gate_watch #(
   // CHECKS
   `MTN_ASSERT_KNOWN(FiguresKnown, gate_runs_o, clk_i, rst_ni)
   `MTN_COVER(WindowSeen, seen_q[0][0] == 2'd2, clk_i, rst_ni)
+  // verilator coverage_on
 
 endmodule
