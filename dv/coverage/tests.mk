@@ -18,7 +18,11 @@ COVERAGE_TESTS_cell_switch := tb_top_smoke tb_top_unicast tb_top_vlan tb_top_tra
   tb_top_host tb_top_learning tb_top_tsfifo
 COVERAGE_TESTS_drive_bridge := tb_bridge_ring tb_bridge_smoke tb_bridge_regs
 COVERAGE_VARIANTS := cell_switch drive_bridge
-COVERAGE_TESTS = $(foreach v,$(COVERAGE_VARIANTS),$(COVERAGE_TESTS_$(v)))
+
+# Unit benches, each a build of its own, add hits to the points of both
+# variants but bring no points of their own
+COVERAGE_UNIT_TESTS ?=
+COVERAGE_TESTS = $(foreach v,$(COVERAGE_VARIANTS),$(COVERAGE_TESTS_$(v))) $(COVERAGE_UNIT_TESTS)
 
 coverage_seed = $(firstword $(call seeds_of,$(1)))
 coverage_runs = $(foreach t,$(COVERAGE_TESTS),$(t).$(call coverage_seed,$(t)))
@@ -47,6 +51,8 @@ coverage: FORCE
 	@mkdir -p $(COVERAGE_DIR)/run build/dv
 	@$(foreach v,$(COVERAGE_VARIANTS),$(foreach t,$(COVERAGE_TESTS_$(v)), \
 	  echo "$(t).$(call coverage_seed,$(t)) $(v)" >> $(COVERAGE_DIR)/runs.txt;))
+	@$(foreach t,$(COVERAGE_UNIT_TESTS), \
+	  echo "$(t).$(call coverage_seed,$(t)) $(addprefix +,$(COVERAGE_VARIANTS))" >> $(COVERAGE_DIR)/runs.txt;)
 	@start=$$(date +%s); status=0; \
 	  $(MAKE) --no-print-directory -k $(coverage_jobs) $(coverage_logs) || status=1; \
 	  dv/scripts/summarize_tests $(COVERAGE_DIR)/run $(coverage_logs) || status=1; \
