@@ -101,9 +101,9 @@ build-%: FORCE
 # SEED. A harness is built once for all its tests.
 # Every variable starts from Verilator's random values on the run's seed,
 # the testbench's own module variables included, unlike the simulator, which
-# randomizes the switch core alone. Modules are not inlined, so that the ports
-# and gate lists share their code, and the lifetime passes are off, because
-# they took two thirds of the verilation time on the long test bodies.
+# randomizes the switch core alone. Modules are not inlined, which makes the
+# cell switch harness a quarter smaller, and the lifetime passes are off,
+# because they took two thirds of its verilation time.
 VERILATOR_SIM_OPTIONS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique -fno-inline -fno-life -fno-life-post
 verilator_build = $(VERILATOR) $(VERILATOR_SIM_OPTIONS) $(3) --top-module $(call top_of,$(1)) \

@@ -31,11 +31,8 @@ coverage_test_of_top = $(firstword $(foreach t,$(COVERAGE_TESTS),$(if $(filter $
 
 # BUILD OPTIONS
 # The simulator's Verilator options with coverage, and the testbench's own
-# lines left uncounted (testbench.vlt). Modules are not inlined, so that the
-# ten ports and 32 gate lists share their code, and the lifetime passes are
-# off, which took two thirds of the verilation time on the long test bodies
-# for no gain at -O0. The model is compiled at -O0 because its runs take less
-# than a build at -O1 would add.
+# lines left uncounted (testbench.vlt). The model is compiled at -O0, because
+# at -O1 its largest file alone takes a third of the whole -O0 build.
 COVERAGE_GROUPS ?= 8
 COVERAGE_OPTIONS = $(filter-out --binary,$(VERILATOR_SIM_OPTIONS)) --cc --exe --main \
   --coverage-line --coverage-user --output-groups $(COVERAGE_GROUPS) dv/coverage/testbench.vlt
