@@ -6,7 +6,7 @@ VARIANTS := cell_switch drive_bridge
 
 include tools/tools.mk
 
-.PHONY: all ci lint test test-points perf perf-short elab formal mutants model synth clean
+.PHONY: all ci lint test test-points regress perf perf-short elab formal mutants model synth clean
 all: lint test elab
 
 # The CI entry point, with one make job a core. The jobs that fan out on
@@ -57,6 +57,17 @@ PERF_RUNS := $(call runs_of,$(PERF_NAMES))
 test: $(TEST_RUNS)
 	@dv/scripts/summarize_tests $(BUILD)/test $(TEST_RUNS)
 
+# REGRESSION
+# CI runs each test on the seeds of SEEDS_<test>. make regress runs what CI
+# leaves out for its time: the further seeds of REGRESS_SEEDS_<test>, the
+# full-size perf runs and the proofs of FORMAL_REGRESS_RUNS. A release passes
+# both make ci and make regress.
+regress_runs = $(foreach t,$(1),$(foreach s,$(REGRESS_SEEDS_$(t)),$(BUILD)/test/$(t).$(s).log))
+REGRESS_RUNS := $(call regress_runs,$(LONG_NAMES) $(filter-out $(LONG_NAMES),$(TEST_NAMES)))
+
+regress: $(REGRESS_RUNS) $(PERF_RUNS) formal-regress
+	@dv/scripts/summarize_tests $(BUILD)/regress $(REGRESS_RUNS) $(PERF_RUNS)
+
 # PERFORMANCE
 # perf runs the full-size line-rate and latency runs (tb_perf_*), whose
 # figures are the measured results; they take up to hours and stay outside
@@ -101,14 +112,17 @@ build-%: FORCE
 # SEED. A harness is built once for all its tests.
 # Every variable starts from Verilator's random values on the run's seed,
 # the testbench's own module variables included, unlike the simulator, which
-# randomizes the switch core alone. Modules are not inlined, which makes the
-# cell switch harness a quarter smaller, and the lifetime passes are off,
-# because they took two thirds of its verilation time.
+# randomizes the switch core alone. VERILATOR_RAND_RESET is 2 for random
+# values drawn from the seed and 0 for zero. Note that Verilator gives every
+# word of an unpacked array the same value. Modules are not inlined, which
+# makes the cell switch harness a quarter smaller, and the lifetime passes are
+# off, because they took two thirds of its verilation time.
+VERILATOR_RAND_RESET ?= 2
 VERILATOR_SIM_OPTIONS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique -fno-inline -fno-life -fno-life-post
 verilator_build = $(VERILATOR) $(VERILATOR_SIM_OPTIONS) $(3) --top-module $(call top_of,$(1)) \
   -F $(call list_of,$(1)) --Mdir $(2)
-verilator_start = +verilator+seed+$(1) +verilator+rand+reset+2
+verilator_start = +verilator+seed+$(1) +verilator+rand+reset+$(VERILATOR_RAND_RESET)
 verilator_run = $(2)/V$(call top_of,$(1)) $(call args_of,$(1)) $(call verilator_start,$(3))
 
 # vtest-<name>: one test on its seeds under Verilator, in $(BUILD)/verilator
