@@ -22,7 +22,7 @@ module tb_top;
   tb_harness u_h ();
 
   // TEST SELECTION
-  bit claimed = 1'b0;  // Verilator's random start reaches testbench variables too
+  bit claimed = 1'b0;  // a random start reaches testbench variables too
 
   function automatic bit test_is(string name);
     string test;
