@@ -112,17 +112,20 @@ build-%: FORCE
 # coverage. $(call verilator_build,TEST,OBJ_DIR,OPTIONS) builds the harness
 # that holds TEST, and $(call verilator_run,TEST,OBJ_DIR,SEED) runs TEST on
 # SEED. A harness is built once for all its tests.
-# VERILATOR_RAND_RESET picks the start value of every four-state variable
-# without an initializer, design and testbench alike: 2 for random values
-# drawn from the seed, 0 for zero. Note that every word of an unpacked array
-# gets the same value.
+# Every variable starts from Verilator's random values on the run's seed,
+# the testbench's own module variables included, unlike the simulator, which
+# randomizes the switch core alone. VERILATOR_RAND_RESET is 2 for random
+# values drawn from the seed and 0 for zero. Note that Verilator gives every
+# word of an unpacked array the same value. Modules are not inlined, which
+# makes the cell switch harness a quarter smaller, and the lifetime passes are
+# off, because they took two thirds of its verilation time.
 VERILATOR_RAND_RESET ?= 2
 VERILATOR_SIM_OPTIONS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-  --x-assign unique --x-initial unique
+  --x-assign unique --x-initial unique -fno-inline -fno-life -fno-life-post
 verilator_build = $(VERILATOR) $(VERILATOR_SIM_OPTIONS) $(3) --top-module $(call top_of,$(1)) \
   -F $(call list_of,$(1)) --Mdir $(2)
-verilator_run = $(2)/V$(call top_of,$(1)) $(call args_of,$(1)) +verilator+seed+$(3) \
-  +verilator+rand+reset+$(VERILATOR_RAND_RESET)
+verilator_start = +verilator+seed+$(1) +verilator+rand+reset+$(VERILATOR_RAND_RESET)
+verilator_run = $(2)/V$(call top_of,$(1)) $(call args_of,$(1)) $(call verilator_start,$(3))
 
 # vtest-<name>: one test on its seeds under Verilator, in $(BUILD)/verilator
 VERILATOR_DIR := $(BUILD)/verilator

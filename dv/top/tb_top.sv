@@ -25,7 +25,7 @@ module tb_top;
   tb_latency_monitor u_latency ();
 
   // TEST SELECTION
-  bit claimed;
+  bit claimed = 1'b0;  // a random start reaches testbench variables too
 
   function automatic bit test_is(string name);
     string test;
