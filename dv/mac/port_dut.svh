@@ -1,7 +1,6 @@
   // PORT UNDER TEST
   // The including bench declares every signal below and PORT_INDEX.
   mtn_port #(
-      .PORT         (port_t'(PORT_INDEX)),
       .XGMII        (XGMII),
       .TX_FIFO_DEPTH(TX_FIFO_DEPTH)
   ) dut (

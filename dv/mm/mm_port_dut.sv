@@ -10,7 +10,6 @@ module mm_port
 );
 
   mtn_port #(
-      .PORT         (port_t'(5)),
       .XGMII        (XGMII),
       .TX_FIFO_DEPTH(TX_FIFO_DEPTH)
   ) dut (

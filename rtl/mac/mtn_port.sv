@@ -6,10 +6,6 @@ module mtn_port
   import mtn_pkg::*;
   import mtn_mac_pkg::*;
 #(
-    // verilator lint_off UNUSEDPARAM
-    // The port number only names the instance, every port behaves alike.
-    parameter mtn_pkg::port_t PORT = '0,
-    // verilator lint_on UNUSEDPARAM
     parameter bit XGMII = 1'b0,
     parameter int unsigned RX_FIFO_DEPTH = 16,
     parameter int unsigned TX_FIFO_DEPTH = 32,

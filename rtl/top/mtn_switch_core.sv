@@ -218,7 +218,6 @@ module mtn_switch_core
     );
 
     mtn_port #(
-      .PORT         (port_t'(p)),
       .XGMII        (IS_XGMII),
       .TX_FIFO_DEPTH(TX_FIFO_DEPTH)
     ) u_port (
