@@ -12,12 +12,10 @@ all: lint test elab
 # The CI entry point, with one make job a core. The jobs that fan out on
 # their own (mutants) and the long runs come first, so that the short unit
 # tests fill the cores at the end. Mutants run beside the make jobs, so their
-# own job count is a share of the cores. Coverage is left out until its
-# top-level runs pass under Verilator, and the test plan's cover points are
-# checked in the simulator's logs instead (test-points).
+# own job count is a share of the cores.
 CORES := $(shell nproc)
 ci: MUTANT_JOBS = $(shell echo $$(( $(CORES) / 4 > 1 ? $(CORES) / 4 : 1 )))
-ci: lint mutants perf-short test test-points formal elab
+ci: lint coverage mutants perf-short test test-points formal elab
 
 # TESTS
 # Every dv/<area>/tb_<name>.f is one self-checking test with top tb_<name>.
@@ -32,6 +30,14 @@ seeds_of = $(or $(SEEDS_$(1)),$(SEEDS))
 HARNESS_TESTS :=
 
 -include dv/*/tests.mk
+
+# Unit tests whose seeds take tens of CPU-seconds each run their first seed
+# in CI and the others in make regress.
+FIRST_SEED_IN_CI := tb_egress_gates tb_egress_resets_multi tb_gate_engine tb_mac_merge_gmii \
+  tb_mac_merge_xgmii tb_mm_rx tb_psfp tb_psfp_bridge tb_sched tb_sched_change tb_sched_closing \
+  tb_sched_dr3 tb_sched_dr4 tb_sched_windows tb_store_traffic
+$(foreach t,$(FIRST_SEED_IN_CI),$(eval REGRESS_SEEDS_$(t) := $(wordlist 2,99,$(call seeds_of,$(t)))) \
+  $(eval SEEDS_$(t) := $(firstword $(call seeds_of,$(t)))))
 
 HARNESS_LISTS := $(sort $(foreach t,$(HARNESS_TESTS),$(HARNESS_$(t)).f))
 OWN_LISTS := $(filter-out $(HARNESS_LISTS) $(patsubst %,\%/%.f,$(HARNESS_TESTS)), \
@@ -65,7 +71,7 @@ test: $(TEST_RUNS)
 regress_runs = $(foreach t,$(1),$(foreach s,$(REGRESS_SEEDS_$(t)),$(BUILD)/test/$(t).$(s).log))
 REGRESS_RUNS := $(call regress_runs,$(LONG_NAMES) $(filter-out $(LONG_NAMES),$(TEST_NAMES)))
 
-regress: $(REGRESS_RUNS) $(PERF_RUNS) formal-regress
+regress: $(REGRESS_RUNS) $(PERF_RUNS) formal-regress coverage-full
 	@dv/scripts/summarize_tests $(BUILD)/regress $(REGRESS_RUNS) $(PERF_RUNS)
 
 # PERFORMANCE
