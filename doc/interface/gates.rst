@@ -64,11 +64,16 @@ capped at 2^24 - 1. The next close is the earliest of these:
   if the first entry of the new list closes c or the new list's run table is
   not valid yet, and otherwise Tc plus the run of c from the new list's
   first entry,
-* while a change is being prepared (its first 300 cycles), the earliest
-  change time the request allows, for every class, from the fourth cycle
-  after the cycle in which the ``CONFIG_CHANGE`` write's ``ready`` is high,
+* while a change is being prepared, the earliest change time the request
+  allows (t0 + 4,096 ns), for every class,
 * ``step_at``, from the second cycle after ``time_bcast_i.step_pending``
   rises until the step, for every class.
+
+With cycles counted from the cycle of t0 (in which the ``CONFIG_CHANGE``
+write's ``ready`` is high), the earliest change time bounds ``remain`` from
+cycle 3 and ``hold_remain`` from cycle 4, both through cycle 303. Tc takes
+its place in both from cycle 304, four cycles after the acceptance, so the
+two bounds never act in the same cycle.
 
 The running list keeps c open until Tc when its next close is at or after
 Tc, and also when the cycle in progress is the one that the change extends
@@ -108,9 +113,9 @@ entry does, so in the last cycle before it ``hold`` is still high and
 next rise.
 
 Whatever the new list holds, a change being prepared bounds
-``hold_remain`` at the earliest change time less ``HOLD_ADVANCE`` and 6 ns
-(from the fifth cycle after the request), a pending change at Tc less the
-same, and a pending step at ``step_at``. ``hold_limited`` is clear, and
+``hold_remain`` at the earliest change time less ``HOLD_ADVANCE`` and 6 ns,
+a pending change at Tc less the same (in the cycles given for ``remain``),
+and a pending step at ``step_at``. ``hold_limited`` is clear, and
 ``hold_remain`` all ones, when the gates are disabled, when no list runs and
 none is pending, and when no entry of the running list sets the hold level
 and neither a change nor a step is pending. The exceptions listed for
