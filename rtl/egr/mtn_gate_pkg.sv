@@ -198,6 +198,7 @@ package mtn_gate_pkg;
     logic [SEC_W-1:0] far_sec_next;  // far_time.sec + 1
     logic             far_fraction;  // far_time has a nonzero fraction
     gate_time_t       later_time;      // time three cycles ahead
+    logic [SEC_W-1:0] later_sec_next;  // later_time.sec + 1
     logic             later_fraction;  // later_time has a nonzero fraction
     gate_time_t       step_at;
     logic             step_due;      // pred at or after step_at
@@ -252,6 +253,7 @@ package mtn_gate_pkg;
     next.far_sec_next = wrap ? add_wide(bcast.now.sec, SEC_W'(1), 1'b1) : sec_next;
     next.far_fraction = (fraction != '0);
     next.later_time = time_ahead(bcast.now, FOUR_EDGES, sec_next, wrap, fraction);
+    next.later_sec_next = wrap ? add_wide(bcast.now.sec, SEC_W'(1), 1'b1) : sec_next;
     next.later_fraction = (fraction != '0);
     at = '{sec: bcast.step_at_sec, ns: bcast.step_at_ns};
     offset = '{sec: bcast.step_sec, ns: bcast.step_ns};

@@ -60,7 +60,6 @@ module mtn_gate_remain #(
   localparam logic [OFFSET_W-1:0] OFFSET_MAX = {2'b00, {(OFFSET_W - 2) {1'b1}}};
   localparam int unsigned HOLD_EARLY_NS = 6;
   localparam int unsigned BLANK_CYCLES = 5;  // stages between the head and the output
-  localparam int unsigned FLOOR_KEEP = 8;  // cycles the floor stays after Tc is known
 
   typedef logic [OFFSET_W-1:0] offset_t;
 
@@ -214,6 +213,7 @@ module mtn_gate_remain #(
   // STAGE 3: the earliest close of each gate
   offset_t [N_GATES-1:0] bound3_q;
   logic    [N_GATES-1:0] none3_q;
+  logic                  known3_q;  // Tc bounds the output cycle
   logic                  zero3_q;  // the running list has no valid table
   offset_t               hold3_q;
   logic                  hold_none3_q;
@@ -223,6 +223,7 @@ module mtn_gate_remain #(
     if (!rst_ni) begin
       bound3_q     <= '0;
       none3_q      <= '0;
+      known3_q     <= 1'b0;
       zero3_q      <= 1'b0;
       hold3_q      <= '0;
       hold_none3_q <= 1'b1;
@@ -245,6 +246,7 @@ module mtn_gate_remain #(
           none3_q[g]  <= !close_valid;
         end
       end
+      known3_q <= tag2_q.known;
       zero3_q <= tag2_q.running && !tag2_q.valid;
       // The new list may set the hold in its first entry.
       if (tag2_q.known && (!table_ok || hold_none_i[tag2_q.slot] || (change_hold2_q < hold2_q)))
@@ -261,38 +263,38 @@ module mtn_gate_remain #(
 
   // STEP AND CHANGE FLOOR
   // These bounds are taken from the master time directly, so they act
-  // within two cycles. The floor stays until Tc has passed the pipeline.
+  // within two cycles. The floor of hold_remain is taken against the time
+  // one cycle further ahead, because the hold advance costs it a stage.
   gate_time_t                step_at;
   logic       [REMAIN_W-1:0] step_left_q;
   logic       [REMAIN_W-1:0] floor_left_q;
+  logic       [REMAIN_W-1:0] floor_later_q;  // the floor against later_time
   logic       [REMAIN_W-1:0] floor_hold_left_q;  // the floor less the hold advance
-  logic       [         3:0] known_age_q;
 
   assign step_at = '{sec: time_bcast_i.step_at_sec, ns: time_bcast_i.step_at_ns};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      step_left_q  <= '1;
-      floor_left_q <= '1;
+      step_left_q       <= '1;
+      floor_left_q      <= '1;
+      floor_later_q     <= '1;
       floor_hold_left_q <= '1;
-      known_age_q  <= '0;
     end else begin
-      logic floor_on;
-      if (!change_known_i) known_age_q <= '0;
-      else if (known_age_q != 4'(FLOOR_KEEP)) known_age_q <= known_age_q + 1'b1;
-      floor_on = pending_i && (known_age_q != 4'(FLOOR_KEEP));
       step_left_q <= time_bcast_i.step_pending ?
           time_remain(step_at, clock_i.far_time, clock_i.far_sec_next, clock_i.far_fraction) : '1;
-      if (floor_left_q == '1) begin
+      floor_left_q <= pending_i ? time_remain(
+          change_floor_i, clock_i.far_time, clock_i.far_sec_next, clock_i.far_fraction
+      ) : '1;
+      floor_later_q <= pending_i ? time_remain(
+          change_floor_i, clock_i.later_time, clock_i.later_sec_next, clock_i.later_fraction
+      ) : '1;
+      if (floor_later_q == '1) begin
         floor_hold_left_q <= '1;
-      end else if (33'(floor_left_q) > advance_q) begin
-        floor_hold_left_q <= REMAIN_W'(33'(floor_left_q) - advance_q);
+      end else if (33'(floor_later_q) > advance_q) begin
+        floor_hold_left_q <= REMAIN_W'(33'(floor_later_q) - advance_q);
       end else begin
         floor_hold_left_q <= '0;
       end
-      floor_left_q <= floor_on ? time_remain(
-          change_floor_i, clock_i.far_time, clock_i.far_sec_next, clock_i.far_fraction
-      ) : '1;
     end
   end
 
@@ -312,7 +314,9 @@ module mtn_gate_remain #(
       blank = restart_i || (blank_q != '0);
       if (restart_i) blank_q <= 3'(BLANK_CYCLES);
       else if (blank_q != '0) blank_q <= blank_q - 1'b1;
-      outside = (step_left_q < floor_left_q) ? step_left_q : floor_left_q;
+      // The floor gives way to Tc in the cycle in which Tc reaches the
+      // output, so the two bounds never overlap.
+      outside = (known3_q || (step_left_q < floor_left_q)) ? step_left_q : floor_left_q;
       for (int unsigned g = 0; g < N_GATES; g++) begin
         logic [REMAIN_W-1:0] left;
         left = none3_q[g] ? '1 : clamp(bound3_q[g], elapsed3_q);
@@ -326,7 +330,7 @@ module mtn_gate_remain #(
       end
       hold_left = hold_none3_q ? '1 : clamp(hold3_q, elapsed3_q);
       if (step_left_q < hold_left) hold_left = step_left_q;
-      if (floor_hold_left_q < hold_left) hold_left = floor_hold_left_q;
+      if (!known3_q && (floor_hold_left_q < hold_left)) hold_left = floor_hold_left_q;
       if (!enable_i) begin
         hold_remain_o  <= '1;
         hold_limited_o <= 1'b0;
