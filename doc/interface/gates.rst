@@ -14,9 +14,8 @@ change ahead of time from a short queue of upcoming entries, and moves to
 the right entry at once when the time is stepped. Beside each oper bank it
 keeps a run table, built when the list is prepared, that gives for every
 entry the time to each class's next close, so the time left is exact for
-any list. The per-stream policing unit builds its stream gates from the
-same engine with one gate per list, without the time left, the run tables
-and the hold.
+any list. The stream gates of the per-stream policing unit follow the
+same list rules in one list engine of their own.
 
 Gate lists
 ----------
@@ -469,10 +468,10 @@ adds the registers and the table decode. Inside the engine,
 finds the position at a step, ``mtn_gate_timeline`` runs the entries,
 ``mtn_gate_runs`` builds the run tables and ``mtn_gate_remain`` gives the
 time left. The engine's outputs are registered
-and follow the same timing for any number of gates. The policing unit uses
-it with ``HOLD_OPS`` = 0, where ``hold_o`` stays low, and ``REMAIN`` = 0,
-where ``remain_o`` and ``hold_remain_o`` stay all ones, ``windows_known_o``
-and ``hold_limited_o`` stay low, and no run table is built. Times are
+and follow the same timing for any number of gates. With ``HOLD_OPS`` = 0
+``hold_o`` stays low, and with ``REMAIN`` = 0 ``remain_o`` and
+``hold_remain_o`` stay all ones, ``windows_known_o`` and ``hold_limited_o``
+stay low, and no run table is built. Times are
 ``mtn_gate_pkg::gate_time_t`` (48 bits of seconds and 30 bits of nanoseconds
 below 10^9). All ports are in the core domain, and ``change_i`` is the
 request that the register section calls t0.

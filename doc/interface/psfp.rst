@@ -68,7 +68,8 @@ Ports
 
 Requests must not come before ``init_done_o`` is high, and never in two
 consecutive cycles. ``req_i.stream`` must be below ``N_STREAMS``. The source
-port, class and timestamp of the request are not used.
+port and class of the request are not used. ``req_i.ts`` is the frame's
+ingress SFD time, by which its stream gate judges it.
 
 Frames
 ------
@@ -83,12 +84,14 @@ fails gives the drop reason, and later checks do not count the frame.
    sets the filter's StreamBlockedDueToOversizeFrame state, and from then on
    every frame of the stream is dropped with ``DROP_SDU`` until software
    writes the filter with the state clear.
-#. Stream gate. The gate is checked in the cycle after the request. A frame
-   is dropped with ``DROP_STREAM_GATE`` when the gate is closed, when one of
-   its error closes is set, or when the current entry has an interval octet
-   maximum and the SDU is more than the octets left in the entry. A frame that
-   passes takes its SDU from the octets left, and the entry's internal
-   priority value (IPV), where the entry sets one, becomes ``res_o.ipv``.
+#. Stream gate. The gate is checked two cycles after the request, by its
+   state at the frame's ingress SFD time (see judging a frame). A frame is
+   dropped with ``DROP_STREAM_GATE`` when that state is closed, when one of
+   the gate's error closes is set, or when that entry has an interval octet
+   maximum and the SDU is more than the octets left in it. A frame that
+   passes takes its SDU from the octets left of that entry, and the entry's
+   internal priority value (IPV), where the entry sets one, becomes
+   ``res_o.ipv``.
 #. Flow meter, where the filter enables one. A red frame is dropped with
    ``DROP_METER``. A yellow frame is dropped with ``DROP_METER`` when the
    meter drops yellow frames, and otherwise passes with
@@ -163,39 +166,176 @@ software clears MarkAllFramesRed.
 Stream gates
 ------------
 
-Each stream gate is one instance of the gate list engine described in the
-scheduled gates section, with one gate state per entry and without the time
-left to a close and the MAC hold, which the filters do not use. The engines
-share the terms that depend on the master time alone (the predicted time,
-the step point and the current time plus the change margins). Each engine
-keeps its own remainder unit, because a time step needs the position of
-every gate within the step lead, which one shared unit cannot serve (about
-80 cycles per gate against a lead of about 347 cycles). Each entry holds the
-gate state (open or closed), an IPV (valid bit and class), an interval
-octet maximum (0 means no limit) and a time interval in ns. We give each list
-8 entries, because each gate carries its own admin list and two oper banks
-and a stream has few windows in a motion cycle. Cycle time, base time, the
-configuration change at a PTP time and time steps follow the engine's rules,
-including its minimum interval of 32 ns and its refusal of a change while a
-step is pending. An entry's octets left restart at its interval octet
-maximum in the first cycle of the entry and after every time step. The start
-of an entry is seen as a change of the engine's entry index, so in a list of
-one entry the count restarts only at a configuration change or a step. Such a
-gate is given two entries that split its interval.
+All stream gates share one list engine (``mtn_psfp_gate_engine``). Each gate
+keeps in flops only what must be seen every cycle: its current entry, the
+prefetched next entry with that entry's start time, and the last change with
+the state before it. In every cycle each gate compares the start time of its
+prefetched entry with the predicted time of the next cycle, as the scheduled
+gates do, and takes the entry at that edge. So in the cycle whose master time
+is t the gate shows its list's state at t, and a change lands within one core
+cycle of its programmed time. The engine then refills the prefetched entry
+from the lists and the gate's context, which sit in RAM. It also starts
+cycles, takes configuration changes and places every gate at a time step.
 
-A gate that is not enabled is open, with no IPV and no octet limit. An
-enabled gate with no oper list shows its admin gate state and admin IPV, with
-no octet limit.
+Lists and cycles
+^^^^^^^^^^^^^^^^
+
+Each entry holds the gate state (open or closed), an IPV (valid bit and
+class), an interval octet maximum (0 means no limit) and a time interval in
+ns. Each gate has an admin list of 8 entries and two oper banks, so a new
+list can be written while the old one runs. Lists run in cycles of the cycle
+time, tied to their origin as in the scheduled gates section: entry 0 starts
+at the cycle start, every entry at the sum of the intervals before it, an
+entry whose offset is at or past the cycle time is not run, and the last
+entry inside the cycle holds until the cycle ends.
+
+A gate that is not enabled is open, with no IPV and no octet limit. Clearing
+the enable drops the oper list and a pending change. An enabled gate with no
+oper list shows its admin gate state and admin IPV, read live, with no octet
+limit.
+
+An entry's octets left restart at its interval octet maximum when the entry
+starts, in every cycle and also in a list of one entry, and after every time
+step.
+
+Configuration change
+^^^^^^^^^^^^^^^^^^^^
+
+The ``ConfigChange`` write of a gate's ``COMMAND`` register at time t0 takes
+the admin values as the scheduled gates do, with the same change time Tc
+(the admin base time, or the first time base + N x cycle at or after
+t0 + 4,096 ns), the same acceptance 300 cycles after t0 and the same rules
+for the old list's last cycle (extension after t0 + 1,000 ns, cut at Tc).
+``CHANGE_NS``, ``CHANGE_SEC_LO`` and ``CHANGE_SEC_HI`` show Tc from at most
+300 cycles after t0. A change is refused, and raises the event, in these
+cases:
+
+* the gate is not enabled, a change of this gate is pending, a time step is
+  pending, or the RAM sweep after reset has not finished,
+* a change of any gate is in its first 300 cycles, or the remainder unit of
+  changes is still busy with a cancelled one (up to 120 cycles after the
+  cancel), because one change is prepared at a time,
+* the admin list length is 0 or above 8, the cycle time is below 32 ns, or
+  the extension is not below the cycle time,
+* at the acceptance, an entry inside the cycle lasts less than 32 ns
+  (``CONFIG_PENDING`` then falls).
+
+A time step that becomes pending during the first 300 cycles cancels the
+change and raises the event.
+
+An old entry that Tc would cut to less than 128 ns is skipped, and the entry
+before it holds until Tc. The new list's entry 0 is taken at Tc exactly.
+
+Time steps
+^^^^^^^^^^
+
+During the lead of a time step the engine places every enabled gate at the
+step point P, with the rules of the scheduled gates: the pending list when
+a change is pending and P or ``step_at`` is at or past Tc, otherwise the
+oper list, and nothing when no list runs and the change is not yet due. Every
+cycle of the old list after a step counts as starting after the acceptance
+time. The placed entry is taken at the step edge, so it is shown from the
+first cycle after the step. The entry after it is refilled after the step,
+so a change that comes less than 128 ns after P can land up to 46 cycles
+late.
+
+The engine has one remainder unit for each pair of gates (``N_STREAM_GATES``
+/ 2 units) besides the one for changes. A unit finds the position of its two
+gates in turn, in at most 110 cycles each, so every gate is placed within
+230 cycles of the rise of ``step_pending``, well inside the lead of 966 ns
+(347 cycles). We kept the lead of the time unit.
+
+Judging a frame
+^^^^^^^^^^^^^^^
+
+Every gate keeps the time of its last change L (its nanoseconds and the low
+three bits of its seconds), the state before it and that state's octets
+left. A change is every start of an entry, the first entry of a new list
+and every time step (taken at P, also where the state stays the same). A
+frame is judged by the previous state when its SFD time is before L, and by
+the current state otherwise. A frame whose timestamp carries another step
+epoch than the master time counts as before L. The previous state is
+forgotten at the second boundary of the master time after the next one
+(between 1 s and 2 s after the change), and from then on every frame is
+judged by the current state. With no oper list running, a frame is judged by
+the admin state.
+
+A frame charges the octets left of the entry that judged it, and the error
+closes below are set by what that state shows. The outcome does not depend
+on the time that the frame waited for commit, as long as every entry of the
+list lasts at least the shortest stream gate interval of 20 us. That covers
+the longest frame at 1 Gb/s (2,048 bytes and the preamble, 16,448 ns) and an
+allowance of 3.5 us from its last byte to the policing request, which holds
+the 24 words that a 1 Gb/s lane and its MAC can buffer (3,072 ns) and the
+wait for a write slot and commit. A frame whose SFD came more than one change
+before its request is judged by the previous state.
+
+Shortest intervals
+^^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Interval
+     - Rule
+   * - 32 ns
+     - shortest entry accepted in a list
+   * - 128 ns
+     - every change lands within one core cycle when every entry of every
+       gate lasts at least this long
+   * - 20 us
+     - every frame is judged by the state at its SFD time
+
+The 128 ns cover the refill rate. The engine refills one gate per cycle, and a
+refill ends 7 cycles after the change that asked for it. When every gate
+changes in one cycle the last refill ends ``N_STREAM_GATES`` + 7 cycles
+later (39 cycles, 108 ns, in the cell switch). An entry shorter than 128 ns
+still runs, and its end can land late by the refills ahead of it.
+
+Error closes
+^^^^^^^^^^^^
 
 The two error closes of the standard are kept per gate:
 
 * GateClosedDueToInvalidRx is set, when its enable is set, by a frame that
-  passes its SDU filter and finds the gate closed by its list.
+  passes its SDU filter and is judged by a closed state of the list.
 * GateClosedDueToOctetsExceeded is set, when its enable is set, by a frame
-  that finds the gate open and is dropped for the interval octet maximum.
+  that is judged by an open state and is dropped for the interval octet
+  maximum.
 
 While either is set the gate drops every frame, until software clears it
 through the gate's ``COMMAND`` register. Each setting is an event.
+
+List engine
+^^^^^^^^^^^
+
+The engine takes one operation per cycle, in this order of priority: a
+refill, a step placement (context read or entry choice), an acceptance of a
+change, a table access of an oper list. Each runs through a pipeline of five
+stages, and no two operations of one gate are in it at once. RAMs sit behind
+the RAM wrappers:
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Rows
+     - Contents
+   * - admin lists
+     - ``N_STREAM_GATES``
+     - one gate's 8 admin entries
+   * - oper lists
+     - 2 x ``N_STREAM_GATES``
+     - one bank of 8 entries with their offsets in the cycle
+   * - contexts
+     - ``N_STREAM_GATES``
+     - the oper list's origin, cycle time, extension, length and 10^9 mod
+       cycle time, the pending change, and the cycle and entry of the
+       prefetched entry
+
+A refill reads the gate's context and its oper bank in one cycle, so it
+never waits for a walk through the list. A placement compares the position
+in the cycle with the eight offsets of the bank side by side.
 
 Registers
 ---------
@@ -421,15 +561,17 @@ A command takes effect in one cycle, and frames in flight see it as follows.
   run.
 * Meter read: returns the state in the RAM, which misses the frames of the
   last three cycles.
-* Gate entries: as in the gate list engine. The oper list changes only at a
-  configuration change.
+* Gate entries: a write of an admin entry changes no running list. The oper
+  list reads as the bank in force and changes only at a configuration
+  change. An admin access waits while a change copies the admin list (up to
+  12 cycles after the request).
 
 Reset and initialization
 ------------------------
 
 Core reset clears all state. After reset the unit sweeps its RAMs, which
-takes ``N_STREAMS`` cycles for the filters (and less for the meters and gate
-lists), and then raises ``init_done_o``. From then on every filter has no SDU
+takes ``N_STREAMS`` cycles for the filters (and less for the meters and the
+gate RAMs, 2 x ``N_STREAM_GATES`` cycles), and then raises ``init_done_o``. From then on every filter has no SDU
 limit, no blocking, gate 0 and no meter, every gate is disabled and so open,
 and every meter is zero. A table command is answered after the sweep. Register
 accesses are served from the first cycle after reset.
