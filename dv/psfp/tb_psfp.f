@@ -14,6 +14,10 @@
 ../../rtl/egr/mtn_gate_clock.sv
 ../../rtl/egr/mtn_gate_list.sv
 ../../rtl/buf/mtn_psfp_meter.sv
+../../rtl/buf/mtn_psfp_gate_state.sv
+../../rtl/buf/mtn_psfp_gate_engine.sv
+../../rtl/buf/mtn_psfp_gate_change.sv
+../../rtl/buf/mtn_psfp_gate_place.sv
 ../../rtl/buf/mtn_psfp_gates.sv
 ../../rtl/buf/mtn_psfp.sv
 tb_psfp.sv

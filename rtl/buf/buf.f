@@ -8,6 +8,10 @@ mtn_buffer_mgr.sv
 mtn_frame_table.sv
 mtn_admission.sv
 mtn_psfp_meter.sv
+mtn_psfp_gate_state.sv
+mtn_psfp_gate_engine.sv
+mtn_psfp_gate_change.sv
+mtn_psfp_gate_place.sv
 mtn_psfp_gates.sv
 mtn_psfp.sv
 mtn_frer_recovery.sv

@@ -140,6 +140,7 @@ module mtn_psfp
     stream_t stream;
     len_t    length;
     logic    dei;
+    ts_t     ts;
   } frame_t;
 
   logic                        c1_valid_q;
@@ -149,10 +150,10 @@ module mtn_psfp
   logic                        c2_valid_q;
   logic        [ HANDLE_W-1:0] c2_stream_q;
   logic                        c2_sdu_fail_q;
-  logic                        c2_gate_fail_q;
   logic                        c2_meter_q;
-  logic                        c2_ipv_valid_q;
-  class_t                      c2_ipv_q;
+  logic        [   GATE_W-1:0] c2_gate_q;
+  logic        [    LEN_W-1:0] c2_sdu_q;
+  ts_t                         c2_ts_q;
 
   logic                        c3_valid_q;
   logic        [ HANDLE_W-1:0] c3_stream_q;
@@ -209,11 +210,11 @@ module mtn_psfp
   end
 
   always_ff @(posedge clk_i) begin
-    c1_q      <= '{stream: req_i.stream, length: req_i.length, dei: req_i.dei};
+    c1_q      <= '{stream: req_i.stream, length: req_i.length, dei: req_i.dei, ts: req_i.ts};
     c1_time_q <= cycle_q;
   end
 
-  // STAGE 1: SDU filter and stream gate
+  // STAGE 1: SDU filter
   // The SDU is the frame without its addresses and FCS, tags included.
   logic   [N_STREAMS-1:0] blocked_q;
   logic                   c1_blocked;
@@ -221,9 +222,9 @@ module mtn_psfp
   logic                   c1_oversize;
   logic                   c1_sdu_fail;
   logic   [   GATE_W-1:0] c1_gate;
-  logic                   c1_gate_fail;
-  logic                   c1_ipv_valid;
-  class_t                 c1_ipv;
+  logic                   c2_gate_fail;
+  logic                   c2_ipv_valid;
+  class_t                 c2_ipv;
   logic                   c1_meter;
   logic                   event_blocked;
   logic                   event_invalid_rx;
@@ -238,6 +239,7 @@ module mtn_psfp
   assign c1_meter      = c1_valid_q && filter_rdata.meter_enable;
   assign event_blocked = c1_valid_q && c1_oversize && !c1_blocked && filter_rdata.block_enable;
 
+  // STAGE 2: stream gate, judged at the frame's SFD time
   mtn_psfp_gates #(
       .N_STREAM_GATES(N_STREAM_GATES)
   ) u_gates (
@@ -245,12 +247,13 @@ module mtn_psfp
       .rst_ni            (rst_ni),
       .time_bcast_i      (time_bcast_i),
       .init_done_o       (gate_init_done),
-      .check_valid_i     (c1_valid_q && !c1_sdu_fail),
-      .check_gate_i      (c1_gate),
-      .check_sdu_i       (c1_sdu),
-      .check_fail_o      (c1_gate_fail),
-      .check_ipv_valid_o (c1_ipv_valid),
-      .check_ipv_o       (c1_ipv),
+      .check_valid_i     (c2_valid_q && !c2_sdu_fail_q),
+      .check_gate_i      (c2_gate_q),
+      .check_sdu_i       (c2_sdu_q),
+      .check_ts_i        (c2_ts_q),
+      .check_fail_o      (c2_gate_fail),
+      .check_ipv_valid_o (c2_ipv_valid),
+      .check_ipv_o       (c2_ipv),
       .event_invalid_rx_o(event_invalid_rx),
       .event_octets_o    (event_octets),
       .event_error_o     (event_change_error),
@@ -295,17 +298,17 @@ module mtn_psfp
   always_ff @(posedge clk_i) begin
     c2_stream_q    <= c1_q.stream[HANDLE_W-1:0];
     c2_sdu_fail_q  <= c1_sdu_fail;
-    c2_gate_fail_q <= !c1_sdu_fail && c1_gate_fail;
     c2_meter_q     <= filter_rdata.meter_enable;
-    c2_ipv_valid_q <= c1_ipv_valid;
-    c2_ipv_q       <= c1_ipv;
+    c2_gate_q      <= c1_gate;
+    c2_sdu_q       <= c1_sdu;
+    c2_ts_q        <= c1_q.ts;
 
     c3_stream_q    <= c2_stream_q;
     c3_sdu_fail_q  <= c2_sdu_fail_q;
-    c3_gate_fail_q <= c2_gate_fail_q;
+    c3_gate_fail_q <= !c2_sdu_fail_q && c2_gate_fail;
     c3_meter_q     <= c2_meter_q;
-    c3_ipv_valid_q <= c2_ipv_valid_q;
-    c3_ipv_q       <= c2_ipv_q;
+    c3_ipv_valid_q <= c2_ipv_valid;
+    c3_ipv_q       <= c2_ipv;
 
     c4_stream_q    <= c3_stream_q;
     c4_sdu_fail_q  <= c3_sdu_fail_q;
@@ -335,7 +338,7 @@ module mtn_psfp
       .c1_time_i        (c1_time_q),
       .c1_length_i      ((LEN_W + 1)'(c1_q.length) + (LEN_W + 1)'(4)),
       .c1_dei_i         (c1_q.dei),
-      .c2_consume_i     (!c2_sdu_fail_q && !c2_gate_fail_q),
+      .c2_consume_i     (!c2_sdu_fail_q && !c2_gate_fail),
       .res_color_o      (meter_color),
       .res_drop_o       (meter_drop),
       .tbl_write_i      (tbl_state_q == TBL_METER_WRITE && meter_write_ready),
@@ -613,7 +616,7 @@ module mtn_psfp
 
   // Only the low bits of a handle reach the RAMs, and strobes are ignored.
   logic unused_bits;
-  assign unused_bits = ^{reg_req_i.wstrb, req_i.src_port, req_i.tclass, req_i.ts,
+  assign unused_bits = ^{reg_req_i.wstrb, req_i.src_port, req_i.tclass,
       cmd_q.valid, cmd_q.data[255:133]};
 
   `MTN_ASSERT_NEVER(RequestDuringInit, req_valid_i && !init_done_o, clk_i, rst_ni)

@@ -1,4 +1,4 @@
-// Stream gates: one gate list engine per gate, interval octet limits and error closes.
+// Stream gates: per-gate state on one shared list engine, judged at each frame's ingress SFD time.
 
 `include "mtn_assert.svh"
 
@@ -14,10 +14,11 @@ module mtn_psfp_gates
     input  time_bcast_t time_bcast_i,
     output logic        init_done_o,
 
-    // frame check, one cycle after the request
+    // frame check, two cycles after the request
     input  logic                check_valid_i,
     input  logic   [GATE_W-1:0] check_gate_i,
     input  logic   [ LEN_W-1:0] check_sdu_i,
+    input  ts_t                 check_ts_i,
     output logic                check_fail_o,
     output logic                check_ipv_valid_o,
     output class_t              check_ipv_o,
@@ -47,30 +48,22 @@ module mtn_psfp_gates
     output logic [     127:0] tbl_data_o
 );
 
-  localparam int unsigned EXTRA_W = 4 + OCTETS_W;
-
-  // The filters need the current entry only and no time to the next close,
-  // so a short queue of upcoming entries is enough.
-  localparam int unsigned GATE_LOOKAHEAD = 2;
-  localparam int unsigned LENGTH_W = $clog2(GATE_ENTRIES + 1);
+  localparam int unsigned N_UNITS = (N_STREAM_GATES + 1) / 2;
+  localparam int unsigned UNIT_W = (N_UNITS > 1) ? $clog2(N_UNITS) : 1;
+  localparam int unsigned ROW_W = $clog2(N_STREAM_GATES * GATE_BANKS);
+  localparam int unsigned STEP_SETTLE = 3;  // cycles until the step point is formed
 
   typedef struct packed {
-    logic                ipv_valid;
-    class_t              ipv;
-    logic [OCTETS_W-1:0] octet_max;
-  } extra_t;
-
-  typedef struct packed {
-    logic                enable;
-    logic                admin_open;
-    logic                admin_ipv_valid;
-    class_t              admin_ipv;
-    logic                invalid_rx_enable;
-    logic                octets_enable;
-    logic [LENGTH_W-1:0] admin_length;
-    logic [31:0]         cycle;
-    logic [31:0]         extension;
-    psfp_time_t          base;
+    logic                     enable;
+    logic                     admin_open;
+    logic                     admin_ipv_valid;
+    class_t                   admin_ipv;
+    logic                     invalid_rx_enable;
+    logic                     octets_enable;
+    logic [GATE_LENGTH_W-1:0] admin_length;
+    logic [31:0]              cycle;
+    logic [31:0]              extension;
+    psfp_time_t               base;
   } gate_cfg_t;
 
   // REGISTER DECODE
@@ -84,24 +77,19 @@ module mtn_psfp_gates
   assign reg_field    = gate_offset[5:0];
   assign reg_in_gates = (reg_addr_i >= REG_GATE_BASE) && (32'(gate_offset[11:6]) < N_STREAM_GATES);
 
-  // GATE ENGINES
-  gate_cfg_t  [N_STREAM_GATES-1:0]              cfg_q;
-  logic       [N_STREAM_GATES-1:0]              change;
-  logic       [N_STREAM_GATES-1:0]              change_error;
-  logic       [N_STREAM_GATES-1:0]              pending;
-  logic       [N_STREAM_GATES-1:0]              running;
-  logic       [N_STREAM_GATES-1:0]              changed;
-  logic       [N_STREAM_GATES-1:0]              sched_open;
-  extra_t     [N_STREAM_GATES-1:0]              extra;
-  logic       [N_STREAM_GATES-1:0][ENTRY_W-1:0] entry;
-  psfp_time_t [N_STREAM_GATES-1:0]              change_time;
-  logic       [N_STREAM_GATES-1:0]              engine_init_done;
-  logic       [N_STREAM_GATES-1:0]              engine_tbl_valid;
-  logic       [N_STREAM_GATES-1:0]              engine_tbl_done;
-  logic       [N_STREAM_GATES-1:0]              engine_tbl_open;
-  extra_t     [N_STREAM_GATES-1:0]              engine_tbl_extra;
-  logic       [N_STREAM_GATES-1:0][       31:0] engine_tbl_interval;
-  logic       [N_STREAM_GATES-1:0][       31:0] engine_tbl_offset;
+  gate_cfg_t   [N_STREAM_GATES-1:0] cfg_q;
+  logic        [N_STREAM_GATES-1:0] enable;
+  gate_state_t [N_STREAM_GATES-1:0] admin;
+
+  for (genvar g = 0; g < N_STREAM_GATES; g++) begin : g_cfg
+    assign enable[g] = cfg_q[g].enable;
+    assign admin[g] = '{
+            open: cfg_q[g].admin_open,
+            ipv_valid: cfg_q[g].admin_ipv_valid,
+            ipv: cfg_q[g].admin_ipv,
+            octet_max: '0
+        };
+  end
 
   // SHARED TIME TERMS
   mtn_gate_pkg::gate_clock_t gate_clock;
@@ -117,168 +105,461 @@ module mtn_psfp_gates
       .now_accept_o(now_accept)
   );
 
-  for (genvar g = 0; g < N_STREAM_GATES; g++) begin : g_gate
-    extra_t admin_extra;
-    logic [0:0] open_bits;
-    logic [0:0] tbl_gates_read;
-    logic [0:0][GATE_REMAIN_W-1:0] remain;
-    logic hold;
-    logic [GATE_REMAIN_W-1:0] hold_remain;
-    logic hold_limited;
-    logic windows_known;
-    logic [0:0][mtn_pkg::GATE_RUN_W-1:0] window;
-    logic [0:0][mtn_pkg::GATE_RUN_W-1:0] free_window;
-    psfp_time_t oper_base;
-    logic [31:0] oper_cycle;
-    logic [31:0] oper_extension;
-    logic [LENGTH_W-1:0] oper_length;
-    logic refused;
+  logic second_q;
+  logic second_tick;
+  assign second_tick = (time_bcast_i.now.sec[0] != second_q);
 
-    assign admin_extra = '{
-            ipv_valid: cfg_q[g].admin_ipv_valid,
-            ipv: cfg_q[g].admin_ipv,
-            octet_max: '0
-        };
-    assign engine_tbl_valid[g] = tbl_valid_i && (tbl_gate_i == GATE_W'(g));
+  // RAM SWEEP
+  logic             sweep_active_q;
+  logic [ROW_W-1:0] sweep_index_q;
 
-    mtn_gate_list #(
-        .N_GATES  (1),
-        .EXTRA_W  (EXTRA_W),
-        .DEPTH    (GATE_ENTRIES),
-        .HOLD_OPS (1'b0),
-        .LOOKAHEAD(GATE_LOOKAHEAD),
-        .REMAIN   (1'b0)
-    ) u_list (
-        .clk_i            (clk_i),
-        .rst_ni           (rst_ni),
-        .time_bcast_i     (time_bcast_i),
-        .clock_i          (gate_clock),
-        .now_margin_i     (now_margin),
-        .now_accept_i     (now_accept),
-        .enable_i         (cfg_q[g].enable),
-        .admin_gates_i    (cfg_q[g].admin_open),
-        .admin_extra_i    (admin_extra),
-        .admin_base_i     (cfg_q[g].base),
-        .admin_cycle_i    (cfg_q[g].cycle),
-        .admin_extension_i(cfg_q[g].extension),
-        .admin_length_i   (cfg_q[g].admin_length),
-        .hold_advance_i   (32'd0),
-        .change_i         (change[g]),
-        .change_error_o   (change_error[g]),
-        .pending_o        (pending[g]),
-        .change_time_o    (change_time[g]),
-        .changed_o        (changed[g]),
-        .running_o        (running[g]),
-        .oper_base_o      (oper_base),
-        .oper_cycle_o     (oper_cycle),
-        .oper_extension_o (oper_extension),
-        .oper_length_o    (oper_length),
-        .entry_o          (entry[g]),
-        .tbl_valid_i      (engine_tbl_valid[g]),
-        .tbl_write_i      (tbl_write_i),
-        .tbl_oper_i       (tbl_oper_i),
-        .tbl_entry_i      (ENTRY_W'(tbl_entry_i)),
-        .tbl_gates_i      (tbl_data_i[0]),
-        .tbl_extra_i      (extra_t'({tbl_data_i[1], tbl_data_i[6:4], tbl_data_i[64+:OCTETS_W]})),
-        .tbl_interval_i   (tbl_data_i[63:32]),
-        .tbl_done_o       (engine_tbl_done[g]),
-        .tbl_refused_o    (refused),
-        .tbl_gates_o      (tbl_gates_read),
-        .tbl_extra_o      (engine_tbl_extra[g]),
-        .tbl_interval_o   (engine_tbl_interval[g]),
-        .tbl_offset_o     (engine_tbl_offset[g]),
-        .init_done_o      (engine_init_done[g]),
-        .open_o           (open_bits),
-        .remain_o         (remain),
-        .hold_o           (hold),
-        .extra_o          (extra[g]),
-        .hold_remain_o    (hold_remain),
-        .hold_limited_o   (hold_limited),
-        .windows_known_o  (windows_known),
-        .window_o         (window),
-        .free_window_o    (free_window)
-    );
-
-    assign sched_open[g] = open_bits[0];
-    assign engine_tbl_open[g] = tbl_gates_read[0];
-
-    // The oper copies and the time left are not needed by the filters, and
-    // writes to an oper list are refused before they reach the engine.
-    logic unused_outputs;
-    assign unused_outputs = ^{remain, hold, oper_base, oper_cycle, oper_extension, oper_length,
-        refused, hold_remain, hold_limited, windows_known, window, free_window};
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sweep_active_q <= 1'b1;
+      sweep_index_q  <= '0;
+      second_q       <= 1'b0;
+    end else begin
+      second_q <= time_bcast_i.now.sec[0];
+      if (sweep_active_q) begin
+        sweep_index_q <= sweep_index_q + 1'b1;
+        if (32'(sweep_index_q) == N_STREAM_GATES * GATE_BANKS - 1) sweep_active_q <= 1'b0;
+      end
+    end
   end
 
-  assign init_done_o = &engine_init_done;
+  assign init_done_o = !sweep_active_q;
+
+  // TIME STEPS
+  // Placement starts once the step point is formed, and the placed entries
+  // are taken at the step edge. An edge missed because the time ran off its
+  // nominal increment is caught one cycle late by the new epoch.
+  logic                             step_pending_q;
+  logic                             step_active_q;
+  logic [$clog2(STEP_SETTLE+1)-1:0] step_settle_q;
+  logic                             step_armed_q;
+  logic [              EPOCH_W-1:0] step_epoch_q;
+  logic                             place_start;
+  logic                             step_take;
+  logic [              N_UNITS-1:0] unit_busy;
+
+  assign place_start = step_active_q && !step_armed_q && (step_settle_q == '0);
+  assign step_take = step_armed_q &&
+      ((time_bcast_i.step_pending && gate_clock.step_due) || (time_bcast_i.now.epoch != step_epoch_q));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_pending_q <= 1'b0;
+      step_active_q  <= 1'b0;
+      step_settle_q  <= '0;
+      step_armed_q   <= 1'b0;
+      step_epoch_q   <= '0;
+    end else begin
+      step_pending_q <= time_bcast_i.step_pending;
+      if (step_settle_q != '0) step_settle_q <= step_settle_q - 1'b1;
+      if (place_start) step_armed_q <= 1'b1;
+      if (time_bcast_i.step_pending && !step_pending_q && !step_active_q) begin
+        step_active_q <= 1'b1;
+        step_settle_q <= ($clog2(STEP_SETTLE + 1))'(STEP_SETTLE);
+        step_epoch_q  <= time_bcast_i.now.epoch;
+      end
+      if (step_take) begin
+        step_active_q <= 1'b0;
+        step_armed_q  <= 1'b0;
+      end
+    end
+  end
+
+  // PER-GATE STATE
+  logic                                             change_request;
+  logic                                             change_start;
+  logic                                             change_stop;
+  logic          [        GATE_W-1:0]               change_gate;
+  logic                                             change_time_valid;
+  psfp_time_t                                       change_time;
+  logic                                             change_error;
+
+  logic                                             load_valid;
+  logic          [        GATE_W-1:0]               load_gate;
+  gate_state_t                                      load_state;
+  logic          [       ENTRY_W-1:0]               load_index;
+  psfp_time_t                                       load_time;
+  logic                                             load_first_new;
+  logic                                             accept_done;
+  logic          [        GATE_W-1:0]               accept_gate;
+  logic                                             place_valid;
+  logic          [        GATE_W-1:0]               place_gate;
+  gate_state_t                                      place_state;
+  logic          [       ENTRY_W-1:0]               place_index;
+  logic                                             place_first_new;
+
+  logic                                             charge_valid;
+  logic                                             charge_previous;
+
+  logic          [N_STREAM_GATES-1:0]               running;
+  logic          [N_STREAM_GATES-1:0]               pending;
+  logic          [N_STREAM_GATES-1:0]               accepted;
+  logic          [N_STREAM_GATES-1:0]               bank;
+  logic          [N_STREAM_GATES-1:0]               next_valid;
+  psfp_time_t    [N_STREAM_GATES-1:0]               next_time;
+  logic          [N_STREAM_GATES-1:0]               refill;
+  logic          [N_STREAM_GATES-1:0]               from_place;
+  gate_state_t   [N_STREAM_GATES-1:0]               shown;
+  logic          [N_STREAM_GATES-1:0][ ENTRY_W-1:0] index;
+  gate_state_t   [N_STREAM_GATES-1:0]               previous;
+  logic          [N_STREAM_GATES-1:0]               previous_valid;
+  gate_instant_t [N_STREAM_GATES-1:0]               last_change;
+  logic          [N_STREAM_GATES-1:0][OCTETS_W-1:0] left;
+  logic          [N_STREAM_GATES-1:0][OCTETS_W-1:0] previous_left;
+
+  mtn_psfp_gate_state #(
+      .N_STREAM_GATES(N_STREAM_GATES)
+  ) u_state (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .clock_i          (gate_clock),
+      .second_tick_i    (second_tick),
+      .step_take_i      (step_take),
+      .enable_i         (enable),
+      .admin_i          (admin),
+      .change_start_i   (change_start),
+      .change_stop_i    (change_stop),
+      .change_gate_i    (change_gate),
+      .load_valid_i     (load_valid),
+      .load_gate_i      (load_gate),
+      .load_state_i     (load_state),
+      .load_index_i     (load_index),
+      .load_time_i      (load_time),
+      .load_first_new_i (load_first_new),
+      .accept_valid_i   (accept_done),
+      .accept_gate_i    (accept_gate),
+      .place_valid_i    (place_valid),
+      .place_gate_i     (place_gate),
+      .place_state_i    (place_state),
+      .place_index_i    (place_index),
+      .place_first_new_i(place_first_new),
+      .charge_valid_i   (charge_valid),
+      .charge_gate_i    (check_gate_i),
+      .charge_previous_i(charge_previous),
+      .charge_octets_i  (OCTETS_W'(check_sdu_i)),
+      .running_o        (running),
+      .pending_o        (pending),
+      .accepted_o       (accepted),
+      .bank_o           (bank),
+      .next_valid_o     (next_valid),
+      .next_time_o      (next_time),
+      .refill_o         (refill),
+      .from_place_o     (from_place),
+      .shown_o          (shown),
+      .index_o          (index),
+      .previous_o       (previous),
+      .previous_valid_o (previous_valid),
+      .last_change_o    (last_change),
+      .left_o           (left),
+      .previous_left_o  (previous_left)
+  );
+
+  // CONFIGURATION CHANGES
+  logic                         admin_change_re;
+  logic            [GATE_W-1:0] admin_change_raddr;
+  gate_admin_row_t              admin_rdata;
+  logic                         oper_we;
+  logic            [ ROW_W-1:0] oper_waddr;
+  gate_oper_row_t               oper_wdata;
+  logic                         change_oper_we;
+  logic            [ ROW_W-1:0] change_oper_waddr;
+  gate_oper_row_t               change_oper_wdata;
+  logic                         slot_we;
+  logic            [ ROW_W-1:0] slot_waddr;
+  gate_slot_t                   slot_wdata;
+  logic                         pending_we;
+  logic            [GATE_W-1:0] pending_waddr;
+  gate_pending_t                pending_wdata;
+  logic                         accept_valid;
+  logic            [GATE_W-1:0] accept_request_gate;
+  gate_pending_t                accept_pending;
+  logic                         accept_grant;
+
+  mtn_psfp_gate_change #(
+      .N_STREAM_GATES(N_STREAM_GATES)
+  ) u_change (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .request_i          (change_request),
+      .request_gate_i     (reg_gate),
+      .admin_cycle_i      (cfg_q[reg_gate].cycle),
+      .admin_extension_i  (cfg_q[reg_gate].extension),
+      .admin_length_i     (cfg_q[reg_gate].admin_length),
+      .admin_base_i       (cfg_q[reg_gate].base),
+      .now_margin_i       (now_margin),
+      .now_accept_i       (now_accept),
+      .enable_i           (enable),
+      .pending_i          (pending),
+      .bank_i             (bank),
+      .step_busy_i        (time_bcast_i.step_pending || step_active_q),
+      .init_done_i        (init_done_o),
+      .admin_re_o         (admin_change_re),
+      .admin_raddr_o      (admin_change_raddr),
+      .admin_rdata_i      (admin_rdata),
+      .oper_we_o          (change_oper_we),
+      .oper_waddr_o       (change_oper_waddr),
+      .oper_wdata_o       (change_oper_wdata),
+      .slot_we_o          (slot_we),
+      .slot_waddr_o       (slot_waddr),
+      .slot_wdata_o       (slot_wdata),
+      .pending_we_o       (pending_we),
+      .pending_waddr_o    (pending_waddr),
+      .pending_wdata_o    (pending_wdata),
+      .accept_valid_o     (accept_valid),
+      .accept_gate_o      (accept_request_gate),
+      .accept_pending_o   (accept_pending),
+      .accept_grant_i     (accept_grant),
+      .start_o            (change_start),
+      .stop_o             (change_stop),
+      .gate_o             (change_gate),
+      .change_time_valid_o(change_time_valid),
+      .change_time_o      (change_time),
+      .error_o            (change_error)
+  );
+
+  assign oper_we    = sweep_active_q || change_oper_we;
+  assign oper_waddr = sweep_active_q ? sweep_index_q : change_oper_waddr;
+  assign oper_wdata = sweep_active_q ? '0 : change_oper_wdata;
+
+  // STEP PLACEMENT UNITS
+  logic       [       N_UNITS-1:0]                    unit_valid;
+  engine_op_e [       N_UNITS-1:0]                    unit_op;
+  logic       [       N_UNITS-1:0][       GATE_W-1:0] unit_gate;
+  logic       [       N_UNITS-1:0]                    unit_bank;
+  logic       [       N_UNITS-1:0][             32:0] unit_position;
+  logic       [       N_UNITS-1:0][GATE_LENGTH_W-1:0] unit_length;
+  logic       [       N_UNITS-1:0][             31:0] unit_cycle;
+  psfp_time_t [       N_UNITS-1:0]                    unit_start;
+  logic       [       N_UNITS-1:0]                    unit_first_new;
+  logic       [       N_UNITS-1:0]                    unit_grant;
+  logic                                               slot_valid;
+  logic       [        UNIT_W-1:0]                    slot_unit;
+  gate_slot_t                                         slot;
+  psfp_time_t [N_STREAM_GATES-1:0]                    change_time_q;
+
+  for (genvar u = 0; u < N_UNITS; u++) begin : g_unit
+    localparam int unsigned FIRST = 2 * u;
+    localparam int unsigned OWN = (FIRST + 2 <= N_STREAM_GATES) ? 2 : 1;
+
+    mtn_psfp_gate_place #(
+        .N_STREAM_GATES(N_STREAM_GATES),
+        .FIRST_GATE    (FIRST),
+        .N_OWN         (OWN)
+    ) u_place (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .clock_i        (gate_clock),
+        .start_i        (place_start),
+        .enable_i       (enable[FIRST+:OWN]),
+        .running_i      (running[FIRST+:OWN]),
+        .accepted_i     (accepted[FIRST+:OWN]),
+        .bank_i         (bank[FIRST+:OWN]),
+        .change_i       (change_time_q[FIRST+:OWN]),
+        .req_valid_o    (unit_valid[u]),
+        .req_op_o       (unit_op[u]),
+        .req_gate_o     (unit_gate[u]),
+        .req_bank_o     (unit_bank[u]),
+        .req_position_o (unit_position[u]),
+        .req_length_o   (unit_length[u]),
+        .req_cycle_o    (unit_cycle[u]),
+        .req_start_o    (unit_start[u]),
+        .req_first_new_o(unit_first_new[u]),
+        .grant_i        (unit_grant[u]),
+        .slot_valid_i   (slot_valid && (slot_unit == UNIT_W'(u))),
+        .slot_i         (slot),
+        .busy_o         (unit_busy[u])
+    );
+  end
+
+  // LIST ENGINE
+  logic             tbl_oper_valid;
+  logic             tbl_oper_done;
+  gate_oper_entry_t tbl_oper_entry;
+
+  mtn_psfp_gate_engine #(
+      .N_STREAM_GATES(N_STREAM_GATES),
+      .N_UNITS       (N_UNITS)
+  ) u_engine (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .flush_i          (step_take),
+      .refill_i         (refill),
+      .from_place_i     (from_place),
+      .running_i        (running),
+      .accepted_i       (accepted),
+      .bank_i           (bank),
+      .next_valid_i     (next_valid),
+      .next_time_i      (next_time),
+      .unit_valid_i     (unit_valid),
+      .unit_op_i        (unit_op),
+      .unit_gate_i      (unit_gate),
+      .unit_bank_i      (unit_bank),
+      .unit_position_i  (unit_position),
+      .unit_length_i    (unit_length),
+      .unit_cycle_i     (unit_cycle),
+      .unit_start_i     (unit_start),
+      .unit_first_new_i (unit_first_new),
+      .unit_grant_o     (unit_grant),
+      .slot_valid_o     (slot_valid),
+      .slot_unit_o      (slot_unit),
+      .slot_o           (slot),
+      .accept_valid_i   (accept_valid),
+      .accept_gate_i    (accept_request_gate),
+      .accept_pending_i (accept_pending),
+      .accept_grant_o   (accept_grant),
+      .tbl_valid_i      (tbl_oper_valid),
+      .tbl_gate_i       (tbl_gate_i),
+      .tbl_entry_i      (tbl_entry_i[ENTRY_W-1:0]),
+      .tbl_done_o       (tbl_oper_done),
+      .tbl_entry_o      (tbl_oper_entry),
+      .oper_we_i        (oper_we),
+      .oper_waddr_i     (oper_waddr),
+      .oper_wdata_i     (oper_wdata),
+      .slot_we_i        (slot_we),
+      .slot_waddr_i     (slot_waddr),
+      .slot_wdata_i     (slot_wdata),
+      .pending_we_i     (pending_we),
+      .pending_waddr_i  (pending_waddr),
+      .pending_wdata_i  (pending_wdata),
+      .load_valid_o     (load_valid),
+      .load_gate_o      (load_gate),
+      .load_state_o     (load_state),
+      .load_index_o     (load_index),
+      .load_time_o      (load_time),
+      .load_first_new_o (load_first_new),
+      .accept_done_o    (accept_done),
+      .accept_gate_o    (accept_gate),
+      .place_valid_o    (place_valid),
+      .place_gate_o     (place_gate),
+      .place_state_o    (place_state),
+      .place_index_o    (place_index),
+      .place_first_new_o(place_first_new)
+  );
+
+  // ADMIN LISTS
+  // A change reads its admin list first, and a table access waits a cycle.
+  logic                           admin_re;
+  logic              [GATE_W-1:0] admin_raddr;
+  logic                           admin_we;
+  logic              [GATE_W-1:0] admin_waddr;
+  gate_admin_row_t                admin_wdata;
+  logic                           tbl_admin_read_q;  // the table's read is out
+  gate_admin_row_t                admin_merged;
+  gate_admin_entry_t              tbl_written;
+
+  assign tbl_oper_valid = tbl_valid_i && tbl_oper_i && !tbl_write_i;
+  assign admin_re = admin_change_re ||
+      (tbl_valid_i && !tbl_oper_i && !tbl_admin_read_q && !sweep_active_q);
+  assign admin_raddr = admin_change_re ? admin_change_raddr : tbl_gate_i;
+
+  assign tbl_written = '{
+          state: '{
+              open: tbl_data_i[0],
+              ipv_valid: tbl_data_i[1],
+              ipv: tbl_data_i[6:4],
+              octet_max: tbl_data_i[64+:OCTETS_W]
+          },
+          interval: tbl_data_i[63:32]
+      };
+
+  always_comb begin
+    admin_merged = admin_rdata;
+    admin_merged[tbl_entry_i[ENTRY_W-1:0]] = tbl_written;
+  end
+
+  assign admin_we    = sweep_active_q || (tbl_admin_read_q && tbl_write_i);
+  assign admin_waddr = sweep_active_q ? GATE_W'(sweep_index_q) : tbl_gate_i;
+  assign admin_wdata = sweep_active_q ? '0 : admin_merged;
+
+  mtn_ram_1r1w #(
+      .WIDTH($bits(gate_admin_row_t)),
+      .DEPTH(N_STREAM_GATES)
+  ) u_admin_ram (
+      .clk_i  (clk_i),
+      .re_i   (admin_re),
+      .raddr_i(admin_raddr),
+      .rdata_o(admin_rdata),
+      .we_i   (admin_we),
+      .waddr_i(admin_waddr),
+      .wdata_i(admin_wdata)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) tbl_admin_read_q <= 1'b0;
+    else tbl_admin_read_q <= admin_re && !admin_change_re;
+  end
 
   // TABLE RESPONSE
   // Word 0: bit 0 open, bit 1 IPV valid, bits 6:4 IPV. Word 1: interval.
   // Word 2: interval octet maximum. Word 3: start offset of an oper entry.
+  gate_oper_entry_t tbl_entry;
+
   always_comb begin
-    tbl_done_o               = |engine_tbl_done;
-    tbl_data_o               = '0;
-    tbl_data_o[0]            = engine_tbl_open[tbl_gate_i];
-    tbl_data_o[1]            = engine_tbl_extra[tbl_gate_i].ipv_valid;
-    tbl_data_o[6:4]          = engine_tbl_extra[tbl_gate_i].ipv;
-    tbl_data_o[63:32]        = engine_tbl_interval[tbl_gate_i];
-    tbl_data_o[64+:OCTETS_W] = engine_tbl_extra[tbl_gate_i].octet_max;
-    tbl_data_o[127:96]       = engine_tbl_offset[tbl_gate_i];
-  end
-
-  // OCTET ACCOUNTING AND ERROR CLOSES
-  // The count restarts in the first cycle of every entry, seen as a new entry
-  // index or a configuration change, before a frame of that cycle is charged.
-  // A time step can land in the entry of the same index in another cycle, so
-  // the count also restarts in the step cycle and the next, which covers the
-  // engine's registered outputs.
-  logic [EPOCH_W-1:0] epoch_q;
-  logic               step_seen;
-  logic               step_seen_q;
-
-  assign step_seen = (time_bcast_i.now.epoch != epoch_q);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      epoch_q     <= '0;
-      step_seen_q <= 1'b0;
+    if (tbl_oper_done) begin
+      tbl_entry = tbl_oper_entry;
     end else begin
-      epoch_q     <= time_bcast_i.now.epoch;
-      step_seen_q <= step_seen;
+      tbl_entry = '{
+          state: admin_rdata[tbl_entry_i[ENTRY_W-1:0]].state,
+          interval: admin_rdata[tbl_entry_i[ENTRY_W-1:0]].interval,
+          offset: '0
+      };
     end
+    tbl_done_o               = tbl_oper_done || tbl_admin_read_q;
+    tbl_data_o               = '0;
+    tbl_data_o[0]            = tbl_entry.state.open;
+    tbl_data_o[1]            = tbl_entry.state.ipv_valid;
+    tbl_data_o[6:4]          = tbl_entry.state.ipv;
+    tbl_data_o[63:32]        = tbl_entry.interval;
+    tbl_data_o[64+:OCTETS_W] = tbl_entry.state.octet_max;
+    tbl_data_o[127:96]       = tbl_entry.offset;
   end
 
-  logic [N_STREAM_GATES-1:0][ ENTRY_W-1:0] entry_seen_q;
-  logic [N_STREAM_GATES-1:0]               running_seen_q;
-  logic [N_STREAM_GATES-1:0][OCTETS_W-1:0] left_q;
-  logic [N_STREAM_GATES-1:0]               closed_invalid_q;
-  logic [N_STREAM_GATES-1:0]               closed_octets_q;
-  logic [N_STREAM_GATES-1:0][OCTETS_W-1:0] left;
+  // JUDGING A FRAME
+  // The frame's SFD time is compared with the gate's last change on the
+  // nanoseconds and the low seconds, which is exact while the two are less
+  // than half that span apart. The previous state is forgotten long before.
+  gate_instant_t check_last;
+  logic [LAST_CHANGE_SEC_W-1:0] check_seconds;
+  logic check_earlier;
+  logic check_before;
+  logic check_enabled;
+  logic check_previous;
+  gate_state_t check_state;
+  logic check_limited;
+  logic check_over;
+  logic check_open;
+  logic set_invalid;
+  logic set_octets;
+  logic [N_STREAM_GATES-1:0] closed_invalid_q;
+  logic [N_STREAM_GATES-1:0] closed_octets_q;
 
-  for (genvar g = 0; g < N_STREAM_GATES; g++) begin : g_left
-    logic entry_start;
-    assign entry_start = changed[g] || (entry[g] != entry_seen_q[g]) ||
-        (running[g] != running_seen_q[g]) || step_seen || step_seen_q;
-    assign left[g] = entry_start ? extra[g].octet_max : left_q[g];
-  end
-
-  logic                check_enabled;
-  logic                check_open;
-  logic                check_limited;
-  logic [OCTETS_W-1:0] check_left;
-  logic                check_over;
-  logic                set_invalid;
-  logic                set_octets;
-
-  assign check_enabled = cfg_q[check_gate_i].enable;
-  assign check_open = sched_open[check_gate_i] || !check_enabled;
-  assign check_limited = check_enabled && (extra[check_gate_i].octet_max != '0);
-  assign check_left = left[check_gate_i];
-  assign check_over = check_limited && (OCTETS_W'(check_sdu_i) > check_left);
+  assign check_last = last_change[check_gate_i];
+  assign check_seconds = check_ts_i.sec[LAST_CHANGE_SEC_W-1:0] - check_last.sec;
+  assign check_earlier = (check_seconds == '0) ? (check_ts_i.ns < check_last.ns) :
+      check_seconds[LAST_CHANGE_SEC_W-1];
+  assign check_before = previous_valid[check_gate_i] &&
+      ((check_ts_i.epoch != time_bcast_i.now.epoch) || check_earlier);
+  assign check_enabled = enable[check_gate_i];
+  assign check_previous = check_enabled && running[check_gate_i] && check_before;
+  assign check_state = check_previous ? previous[check_gate_i] : shown[check_gate_i];
+  assign check_open = check_state.open || !check_enabled;
+  assign check_limited = check_enabled && (check_state.octet_max != '0);
+  // Both octet compares are formed ahead of the choice of entry.
+  assign check_over = check_limited &&
+      (check_previous ? (OCTETS_W'(check_sdu_i) > previous_left[check_gate_i]) :
+                        (OCTETS_W'(check_sdu_i) > left[check_gate_i]));
 
   assign check_fail_o = !check_open || closed_invalid_q[check_gate_i] ||
       closed_octets_q[check_gate_i] || check_over;
-  assign check_ipv_valid_o = check_enabled && extra[check_gate_i].ipv_valid;
-  assign check_ipv_o = extra[check_gate_i].ipv;
+  assign check_ipv_valid_o = check_enabled && check_state.ipv_valid;
+  assign check_ipv_o = check_state.ipv;
+
+  assign charge_valid = check_valid_i && !check_fail_o && check_limited;
+  assign charge_previous = check_previous;
 
   assign set_invalid = check_valid_i && !check_open && cfg_q[check_gate_i].invalid_rx_enable &&
       !closed_invalid_q[check_gate_i];
@@ -291,13 +572,12 @@ module mtn_psfp_gates
   logic [N_STREAM_GATES-1:0] clear_octets;
 
   assign reg_write = reg_access_i && reg_write_i && reg_in_gates && (reg_addr_i[1:0] == 2'b00);
+  assign change_request = reg_write && (reg_field == GATE_COMMAND) && reg_wdata_i[0];
 
   always_comb begin
-    change        = '0;
     clear_invalid = '0;
     clear_octets  = '0;
     if (reg_write && (reg_field == GATE_COMMAND)) begin
-      change[reg_gate]        = reg_wdata_i[0];
       clear_invalid[reg_gate] = reg_wdata_i[1];
       clear_octets[reg_gate]  = reg_wdata_i[2];
     end
@@ -306,22 +586,15 @@ module mtn_psfp_gates
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cfg_q            <= '0;
-      entry_seen_q     <= '0;
-      running_seen_q   <= '0;
-      left_q           <= '0;
       closed_invalid_q <= '0;
       closed_octets_q  <= '0;
+      change_time_q    <= '0;
     end else begin
-      entry_seen_q   <= entry;
-      running_seen_q <= running;
-      left_q         <= left;
-      if (check_valid_i && !check_fail_o && check_limited) begin
-        left_q[check_gate_i] <= check_left - OCTETS_W'(check_sdu_i);
-      end
       closed_invalid_q <= (closed_invalid_q | (set_invalid ? (N_STREAM_GATES'(1) << check_gate_i) : '0))
           & ~clear_invalid;
       closed_octets_q <= (closed_octets_q | (set_octets ? (N_STREAM_GATES'(1) << check_gate_i) : '0))
           & ~clear_octets;
+      if (change_time_valid) change_time_q[change_gate] <= change_time;
 
       if (reg_write) begin
         unique case (reg_field)
@@ -332,7 +605,7 @@ module mtn_psfp_gates
             cfg_q[reg_gate].admin_ipv         <= reg_wdata_i[6:4];
             cfg_q[reg_gate].invalid_rx_enable <= reg_wdata_i[8];
             cfg_q[reg_gate].octets_enable     <= reg_wdata_i[9];
-            cfg_q[reg_gate].admin_length      <= LENGTH_W'(reg_wdata_i[19:16]);
+            cfg_q[reg_gate].admin_length      <= GATE_LENGTH_W'(reg_wdata_i[19:16]);
           end
           GATE_CYCLE:       cfg_q[reg_gate].cycle <= reg_wdata_i;
           GATE_EXTENSION:   cfg_q[reg_gate].extension <= reg_wdata_i;
@@ -370,24 +643,24 @@ module mtn_psfp_gates
         reg_read_only_o    = 1'b1;
         reg_rdata_o[0]     = running[reg_gate];
         reg_rdata_o[1]     = pending[reg_gate];
-        reg_rdata_o[2]     = sched_open[reg_gate] || !cfg_q[reg_gate].enable;
-        reg_rdata_o[3]     = cfg_q[reg_gate].enable && extra[reg_gate].ipv_valid;
-        reg_rdata_o[6:4]   = extra[reg_gate].ipv;
+        reg_rdata_o[2]     = shown[reg_gate].open || !enable[reg_gate];
+        reg_rdata_o[3]     = enable[reg_gate] && shown[reg_gate].ipv_valid;
+        reg_rdata_o[6:4]   = shown[reg_gate].ipv;
         reg_rdata_o[8]     = closed_invalid_q[reg_gate];
         reg_rdata_o[9]     = closed_octets_q[reg_gate];
-        reg_rdata_o[19:16] = 4'(entry[reg_gate]);
+        reg_rdata_o[19:16] = 4'(index[reg_gate]);
       end
       GATE_CHANGE_NS: begin
         reg_read_only_o = 1'b1;
-        reg_rdata_o     = 32'(change_time[reg_gate].ns);
+        reg_rdata_o     = 32'(change_time_q[reg_gate].ns);
       end
       GATE_CHANGE_SEC_LO: begin
         reg_read_only_o = 1'b1;
-        reg_rdata_o     = change_time[reg_gate].sec[31:0];
+        reg_rdata_o     = change_time_q[reg_gate].sec[31:0];
       end
       GATE_CHANGE_SEC_HI: begin
         reg_read_only_o = 1'b1;
-        reg_rdata_o     = 32'(change_time[reg_gate].sec[47:32]);
+        reg_rdata_o     = 32'(change_time_q[reg_gate].sec[47:32]);
       end
       default:          reg_hit_o = 1'b0;
     endcase
@@ -396,15 +669,32 @@ module mtn_psfp_gates
   // EVENTS
   assign event_invalid_rx_o = set_invalid;
   assign event_octets_o     = set_octets;
-  assign event_error_o      = |change_error;
+  assign event_error_o      = change_error;
 
   logic unused_bits;
-  assign unused_bits = ^{tbl_entry_i[3], tbl_data_i[127:88], tbl_data_i[31:7], tbl_data_i[3:2]};
+  assign unused_bits = ^{tbl_entry_i[3], tbl_data_i[127:88], tbl_data_i[31:7], tbl_data_i[3:2],
+      check_ts_i.sec[15:LAST_CHANGE_SEC_W], gate_clock.far_time, gate_clock.far_sec_next,
+      gate_clock.far_fraction, gate_clock.later_time, gate_clock.later_fraction,
+      gate_clock.step_sum, gate_clock.step_down};
 
-  `MTN_COVER(OctetLimitHit, check_valid_i && check_over, clk_i, rst_ni)
-  `MTN_COVER(InvalidRxClose, set_invalid, clk_i, rst_ni)
+  // INVARIANTS
+  // Outside the step lead a running gate always holds its prefetched entry,
+  // but for the refills that the engine serves after each change.
+  localparam int unsigned REFILL_BOUND = N_STREAM_GATES + GATE_REFILL_CYCLES;
+
+  for (genvar g = 0; g < N_STREAM_GATES; g++) begin : g_check
+    `MTN_ASSERT(PrefetchRefilled,
+                (enable[g] && running[g] && !next_valid[g] && !step_active_q)
+                |-> ##[0:REFILL_BOUND] (next_valid[g] || !enable[g] || step_active_q),
+                clk_i, rst_ni)
+  end
+
+  `MTN_ASSERT_NEVER(StepBeforePlaced, step_take && (|unit_busy), clk_i, rst_ni)
   `MTN_ASSERT_NEVER(TableToMissingGate, tbl_valid_i && (32'(tbl_gate_i) >= N_STREAM_GATES), clk_i,
                     rst_ni)
-  `MTN_ASSERT(OneTableDone, tbl_valid_i |-> $onehot0(engine_tbl_done), clk_i, rst_ni)
+  `MTN_ASSERT_NEVER(OperWriteFromTable, tbl_valid_i && tbl_oper_i && tbl_write_i, clk_i, rst_ni)
+  `MTN_COVER(OctetLimitHit, check_valid_i && check_over, clk_i, rst_ni)
+  `MTN_COVER(InvalidRxClose, set_invalid, clk_i, rst_ni)
+  `MTN_COVER(JudgedByPrevious, check_valid_i && check_previous, clk_i, rst_ni)
 
 endmodule

@@ -84,6 +84,85 @@ package mtn_psfp_pkg;
     logic [NS_W-1:0]  ns;
   } psfp_time_t;
 
+  // SHARED GATE ENGINE
+  localparam int unsigned GATE_LENGTH_W = $clog2(GATE_ENTRIES + 1);
+  localparam int unsigned GATE_BANKS = 2;  // oper banks per gate
+  localparam int unsigned GATE_MIN_NS = 32;  // shortest entry of a list
+  localparam int unsigned GATE_SKIP_NS = 128;  // old entries cut shorter than this are skipped
+  localparam int unsigned GATE_REFILL_CYCLES = 7;  // from a change to its refilled entry
+  localparam int unsigned GATE_ACCEPT_CYCLES = 300;
+  localparam int unsigned LAST_CHANGE_SEC_W = 3;  // seconds bits kept of the last change
+
+  // What a gate shows: state, IPV and octet limit
+  typedef struct packed {
+    logic                open;
+    logic                ipv_valid;
+    class_t              ipv;
+    logic [OCTETS_W-1:0] octet_max;
+  } gate_state_t;
+
+  typedef struct packed {
+    gate_state_t state;
+    logic [31:0] interval;
+  } gate_admin_entry_t;
+
+  // Offsets saturate at all ones, which no cycle time reaches.
+  typedef struct packed {
+    gate_state_t state;
+    logic [31:0] interval;
+    logic [31:0] offset;
+  } gate_oper_entry_t;
+
+  typedef gate_admin_entry_t [GATE_ENTRIES-1:0] gate_admin_row_t;
+  typedef gate_oper_entry_t [GATE_ENTRIES-1:0] gate_oper_row_t;
+
+  // One list of a gate, in the slot of its oper bank
+  typedef struct packed {
+    psfp_time_t               origin;
+    logic [31:0]              cycle;
+    logic [31:0]              extension;
+    logic [GATE_LENGTH_W-1:0] length;
+    logic [31:0]              factor;     // 10^9 mod cycle
+  } gate_slot_t;
+
+  // The accepted change that has not taken effect
+  typedef struct packed {
+    psfp_time_t  change;
+    psfp_time_t  change_early;  // change less GATE_SKIP_NS
+    psfp_time_t  accept;
+    gate_state_t first;         // entry 0 of the new list
+  } gate_pending_t;
+
+  // The prefetched entry, or the current one once it has been taken
+  typedef struct packed {
+    psfp_time_t         start;         // start of its cycle
+    logic [ENTRY_W-1:0] index;
+    logic               after_accept;  // its cycle counts as starting after the acceptance
+    logic               first_new;     // entry 0 of the pending list, at the change time
+  } gate_position_t;
+
+  // Position found for a time step
+  typedef struct packed {
+    psfp_time_t         start;
+    logic [ENTRY_W-1:0] index;
+    logic               first_new;  // the pending list takes effect at the step
+  } gate_place_t;
+
+  // Time of a change as kept for the frames: low seconds and nanoseconds
+  typedef struct packed {
+    logic [LAST_CHANGE_SEC_W-1:0] sec;
+    logic [NS_W-1:0]              ns;
+  } gate_instant_t;
+
+  // Kind of an engine operation, in priority order
+  typedef enum logic [2:0] {
+    ENGINE_REFILL,
+    ENGINE_STEP_LOAD,
+    ENGINE_PLACE,
+    ENGINE_ACCEPT,
+    ENGINE_TABLE
+  } engine_op_e;
+
   // REGISTER MAP
   localparam logic [11:0] REG_STATUS = 12'h000;
   localparam logic [11:0] REG_GEOMETRY = 12'h004;
