@@ -12,9 +12,11 @@ module mtn_psfp_gate_engine
     localparam int unsigned UNIT_W         = (N_UNITS > 1) ? $clog2(N_UNITS) : 1,
     localparam int unsigned ROW_W          = $clog2(N_STREAM_GATES * GATE_BANKS)
 ) (
-    input logic clk_i,
-    input logic rst_ni,
-    input logic flush_i, // step edge: refills in flight are dropped
+    input logic       clk_i,
+    input logic       rst_ni,
+    input logic       flush_i,       // step edge: refills in flight are dropped
+    input psfp_time_t step_point_i,  // step_at plus the offset, held while the step is pending
+    input psfp_time_t step_at_i,
 
     // per-gate state
     input logic       [N_STREAM_GATES-1:0] refill_i,
@@ -26,19 +28,17 @@ module mtn_psfp_gate_engine
     input psfp_time_t [N_STREAM_GATES-1:0] next_time_i,
 
     // step placement units
-    input  logic       [N_UNITS-1:0]                    unit_valid_i,
-    input  engine_op_e [N_UNITS-1:0]                    unit_op_i,
-    input  logic       [N_UNITS-1:0][       GATE_W-1:0] unit_gate_i,
-    input  logic       [N_UNITS-1:0]                    unit_bank_i,
-    input  logic       [N_UNITS-1:0][             32:0] unit_position_i,
-    input  logic       [N_UNITS-1:0][GATE_LENGTH_W-1:0] unit_length_i,
-    input  logic       [N_UNITS-1:0][             31:0] unit_cycle_i,
-    input  psfp_time_t [N_UNITS-1:0]                    unit_start_i,
-    input  logic       [N_UNITS-1:0]                    unit_first_new_i,
-    output logic       [N_UNITS-1:0]                    unit_grant_o,
-    output logic                                        slot_valid_o,
-    output logic       [ UNIT_W-1:0]                    slot_unit_o,
-    output gate_slot_t                                  slot_o,
+    input  logic            [N_UNITS-1:0]             unit_valid_i,
+    input  engine_op_e      [N_UNITS-1:0]             unit_op_i,
+    input  logic            [N_UNITS-1:0][GATE_W-1:0] unit_gate_i,
+    input  logic            [N_UNITS-1:0]             unit_bank_i,
+    input  logic            [N_UNITS-1:0][      32:0] unit_position_i,
+    input  logic            [N_UNITS-1:0]             unit_first_new_i,
+    input  logic            [N_UNITS-1:0]             unit_old_pending_i,
+    output logic            [N_UNITS-1:0]             unit_grant_o,
+    output logic                                      span_valid_o,
+    output logic            [ UNIT_W-1:0]             span_unit_o,
+    output gate_step_span_t                           span_o,
 
     // change acceptance
     input  logic                       accept_valid_i,
@@ -83,6 +83,14 @@ module mtn_psfp_gate_engine
   import mtn_gate_pkg::time_ge;
   import mtn_gate_pkg::time_sum;
   import mtn_gate_pkg::time_carry;
+  import mtn_gate_pkg::time_diff;
+  import mtn_gate_pkg::time_borrow;
+  import mtn_gate_pkg::time_span;
+  import mtn_gate_pkg::back_diff;
+  import mtn_gate_pkg::back_seconds;
+  import mtn_gate_pkg::back_apply;
+  import mtn_gate_pkg::sub_wide;
+  import mtn_gate_pkg::ADD_W;
 
   // GRANT
   // Refills come first, then the placement units, then an acceptance and
@@ -137,8 +145,7 @@ module mtn_psfp_gate_engine
     accept_grant_o = grant_valid && (grant_op == ENGINE_ACCEPT);
   end
 
-  assign grant_bank = (grant_op == ENGINE_STEP_LOAD || grant_op == ENGINE_PLACE) ?
-      unit_bank_i[grant_unit] : bank_i[grant_gate];
+  assign grant_bank = (grant_op == ENGINE_PLACE) ? unit_bank_i[grant_unit] : bank_i[grant_gate];
 
   // RAMS
   gate_oper_row_t              oper_rdata;
@@ -166,18 +173,24 @@ module mtn_psfp_gate_engine
       .wdata_i(oper_wdata_i)
   );
 
-  mtn_ram_1r1w #(
-      .WIDTH($bits(gate_slot_t)),
-      .DEPTH(N_STREAM_GATES * GATE_BANKS)
-  ) u_slot_ram (
-      .clk_i  (clk_i),
-      .re_i   (grant_valid && ((grant_op == ENGINE_REFILL) || (grant_op == ENGINE_STEP_LOAD))),
-      .raddr_i({grant_gate, grant_bank}),
-      .rdata_o(slot_rdata),
-      .we_i   (slot_we_i),
-      .waddr_i(slot_waddr_i),
-      .wdata_i(slot_wdata_i)
-  );
+  // The two slots of a gate sit in two RAMs, so a step reads the oper and
+  // the pending list together.
+  gate_slot_t [GATE_BANKS-1:0] slots;
+
+  for (genvar b = 0; b < GATE_BANKS; b++) begin : g_slot
+    mtn_ram_1r1w #(
+        .WIDTH($bits(gate_slot_t)),
+        .DEPTH(N_STREAM_GATES)
+    ) u_slot_ram (
+        .clk_i  (clk_i),
+        .re_i   (grant_valid && (grant_op != ENGINE_ACCEPT) && (grant_op != ENGINE_TABLE)),
+        .raddr_i(grant_gate),
+        .rdata_o(slots[b]),
+        .we_i   (slot_we_i && (slot_waddr_i[0] == 1'(b))),
+        .waddr_i(slot_waddr_i[ROW_W-1:1]),
+        .wdata_i(slot_wdata_i)
+    );
+  end
 
   mtn_ram_1r1w #(
       .WIDTH($bits(gate_pending_t)),
@@ -219,19 +232,19 @@ module mtn_psfp_gate_engine
   );
 
   // STAGE 1: RAM data
-  logic                              e1_valid_q;
-  engine_op_e                        e1_op_q;
-  logic          [       GATE_W-1:0] e1_gate_q;
-  logic          [       UNIT_W-1:0] e1_unit_q;
-  logic          [      ENTRY_W-1:0] e1_entry_q;
-  logic                              e1_from_place_q;
-  logic                              e1_pending_q;  // a change is accepted and not yet in force
-  logic          [             32:0] e1_position_q;
-  logic          [GATE_LENGTH_W-1:0] e1_length_q;
-  logic          [             31:0] e1_cycle_q;
-  psfp_time_t                        e1_start_q;
-  logic                              e1_first_new_q;
-  gate_pending_t                     e1_accept_q;
+  logic                        e1_valid_q;
+  engine_op_e                  e1_op_q;
+  logic          [ GATE_W-1:0] e1_gate_q;
+  logic          [ UNIT_W-1:0] e1_unit_q;
+  logic          [ENTRY_W-1:0] e1_entry_q;
+  logic                        e1_from_place_q;
+  logic                        e1_pending_q;  // a change is accepted and not yet in force
+  logic          [       32:0] e1_position_q;
+  logic                        e1_first_new_q;
+  logic                        e1_old_pending_q;
+  logic                        e1_bank_q;
+  logic                        e1_running_q;
+  gate_pending_t               e1_accept_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -242,19 +255,21 @@ module mtn_psfp_gate_engine
   end
 
   always_ff @(posedge clk_i) begin
-    e1_op_q         <= grant_op;
-    e1_gate_q       <= grant_gate;
-    e1_unit_q       <= grant_unit;
-    e1_entry_q      <= tbl_entry_i;
-    e1_from_place_q <= from_place_i[grant_gate];
-    e1_pending_q    <= accepted_i[grant_gate];
-    e1_position_q   <= unit_position_i[grant_unit];
-    e1_length_q     <= unit_length_i[grant_unit];
-    e1_cycle_q      <= unit_cycle_i[grant_unit];
-    e1_start_q      <= unit_start_i[grant_unit];
-    e1_first_new_q  <= unit_first_new_i[grant_unit];
-    e1_accept_q     <= accept_pending_i;
+    e1_op_q          <= grant_op;
+    e1_gate_q        <= grant_gate;
+    e1_unit_q        <= grant_unit;
+    e1_entry_q       <= tbl_entry_i;
+    e1_from_place_q  <= from_place_i[grant_gate];
+    e1_pending_q     <= accepted_i[grant_gate];
+    e1_position_q    <= unit_position_i[grant_unit];
+    e1_first_new_q   <= unit_first_new_i[grant_unit];
+    e1_old_pending_q <= unit_old_pending_i[grant_unit];
+    e1_bank_q        <= grant_bank;
+    e1_running_q     <= running_i[grant_gate];
+    e1_accept_q      <= accept_pending_i;
   end
+
+  assign slot_rdata = slots[e1_bank_q];
 
   // Refill: the entry after the one just taken, inside the cycle or at the
   // start of the next one
@@ -283,35 +298,187 @@ module mtn_psfp_gate_engine
     e1_extended = 33'(slot_rdata.cycle) + 33'(slot_rdata.extension);
   end
 
-  // Placement: the last entry inside the cycle that starts at or before the
-  // position, all offsets compared side by side
-  logic [ENTRY_W-1:0] e1_place_index;
+  // STEP LOAD
+  // The list placed is the pending one when its change time is at or before
+  // the step, else the oper list. Its span to the step point goes to the
+  // remainder unit two stages later.
+  gate_slot_t                            e1_pending_slot;
+  gate_slot_t                            e1_chosen;
+  logic                                  e1_in_force;
+  logic                                  e1_behind;
+  logic                                  s2_valid_q;
+  logic                     [UNIT_W-1:0] s2_unit_q;
+  logic                                  s2_needed_q;
+  logic                                  s2_first_new_q;
+  logic                                  s2_old_pending_q;
+  logic                                  s2_bank_q;
+  logic                                  s2_behind_q;
+  mtn_gate_pkg::time_diff_t              s2_raw_q;
+  logic                     [      31:0] s2_cycle_q;
+  logic                     [      31:0] s2_factor_q;
+
+  assign e1_pending_slot = slots[!e1_bank_q];
+  assign e1_in_force = e1_pending_q && (time_ge(
+      step_point_i, e1_pending_slot.origin
+  ) || time_ge(
+      step_at_i, e1_pending_slot.origin
+  ));
+  assign e1_chosen = e1_in_force ? e1_pending_slot : slot_rdata;
+  assign e1_behind = !time_ge(step_point_i, e1_chosen.origin);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_valid_q   <= 1'b0;
+      span_valid_o <= 1'b0;
+    end else begin
+      s2_valid_q   <= e1_valid_q && (e1_op_q == ENGINE_STEP_LOAD);
+      span_valid_o <= s2_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    s2_unit_q <= e1_unit_q;
+    s2_needed_q <= e1_running_q || e1_in_force;
+    s2_first_new_q <= e1_in_force;
+    s2_old_pending_q <= e1_pending_q && !e1_in_force;
+    s2_bank_q <= e1_in_force ? !e1_bank_q : e1_bank_q;
+    s2_behind_q <= e1_behind;
+    s2_raw_q <= e1_behind ? time_diff(
+        e1_chosen.origin, step_point_i
+    ) : time_diff(
+        step_point_i, e1_chosen.origin
+    );
+    s2_cycle_q <= e1_chosen.cycle;
+    s2_factor_q <= e1_chosen.factor;
+    span_unit_o <= s2_unit_q;
+    span_o <= '{
+        needed: s2_needed_q,
+        first_new: s2_first_new_q,
+        old_pending: s2_old_pending_q,
+        bank: s2_bank_q,
+        behind: s2_behind_q,
+        span: time_borrow(s2_raw_q),
+        cycle: s2_cycle_q,
+        factor: s2_factor_q
+    };
+  end
+
+  // PLACEMENT
+  // The entry is the last one inside the cycle that starts at or before the
+  // position, all offsets compared side by side. The cycle start is the step
+  // point less the position, or one cycle earlier when the change time falls
+  // within the extension of the old list's cycle there.
+  gate_slot_t                                    e1_placed_slot;
+  logic                     [       ENTRY_W-1:0] e1_place_index;
+  logic                     [       ENTRY_W-1:0] e1_last_index;
+  logic                     [              32:0] e1_earlier;
+  logic                                          p2_valid_q;
+  logic                     [        GATE_W-1:0] p2_gate_q;
+  logic                                          p2_first_new_q;
+  logic                                          p2_old_pending_q;
+  gate_state_t                                   p2_state_q;
+  gate_state_t                                   p2_last_state_q;
+  logic                     [       ENTRY_W-1:0] p2_index_q;
+  logic                     [       ENTRY_W-1:0] p2_last_index_q;
+  logic                     [              32:0] p2_position_q;
+  logic                     [              31:0] p2_extension_q;
+  logic                     [              35:0] p2_back_q;
+  logic                     [              35:0] p2_back_earlier_q;
+  mtn_gate_pkg::time_diff_t                      p2_to_change_q;
+  logic                                          p3_valid_q;
+  logic                     [        GATE_W-1:0] p3_gate_q;
+  logic                                          p3_first_new_q;
+  logic                                          p3_extended_q;
+  gate_state_t                                   p3_state_q;
+  gate_state_t                                   p3_last_state_q;
+  logic                     [       ENTRY_W-1:0] p3_index_q;
+  logic                     [       ENTRY_W-1:0] p3_last_index_q;
+  logic                     [              35:0] p3_back_q;
+  logic                     [              35:0] p3_back_earlier_q;
+  logic                     [               3:0] p3_seconds_q;
+  logic                     [               3:0] p3_seconds_earlier_q;
+  logic                     [mtn_pkg::SEC_W-5:0] upper_prev;
+  psfp_time_t                                    place_start_q;
+
+  assign e1_placed_slot = slots[e1_bank_q];
+  assign e1_earlier = e1_position_q + 33'(e1_placed_slot.cycle);
+  assign upper_prev = (mtn_pkg::SEC_W - 4)'(sub_wide(
+      ADD_W'(step_point_i.sec[mtn_pkg::SEC_W-1:4]), ADD_W'(1)
+  ));
 
   always_comb begin
     e1_place_index = '0;
+    e1_last_index  = '0;
     for (int unsigned k = 1; k < GATE_ENTRIES; k++) begin
-      if ((32'(k) < 32'(e1_length_q)) && (oper_rdata[k].offset < e1_cycle_q) &&
-          (33'(oper_rdata[k].offset) <= e1_position_q)) begin
-        e1_place_index = ENTRY_W'(k);
+      if ((32'(k) < 32'(e1_placed_slot.length)) && (oper_rdata[k].offset < e1_placed_slot.cycle))
+      begin
+        e1_last_index = ENTRY_W'(k);
+        if (33'(oper_rdata[k].offset) <= e1_position_q) e1_place_index = ENTRY_W'(k);
       end
     end
   end
 
-  assign slot_valid_o      = e1_valid_q && (e1_op_q == ENGINE_STEP_LOAD);
-  assign slot_unit_o       = e1_unit_q;
-  assign slot_o            = slot_rdata;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p2_valid_q    <= 1'b0;
+      p3_valid_q    <= 1'b0;
+      place_valid_o <= 1'b0;
+    end else begin
+      p2_valid_q    <= e1_valid_q && (e1_op_q == ENGINE_PLACE);
+      p3_valid_q    <= p2_valid_q;
+      place_valid_o <= p3_valid_q;
+    end
+  end
 
-  assign place_valid_o     = e1_valid_q && (e1_op_q == ENGINE_PLACE);
-  assign place_gate_o      = e1_gate_q;
-  assign place_state_o     = oper_rdata[e1_place_index].state;
-  assign place_index_o     = e1_place_index;
-  assign place_first_new_o = e1_first_new_q;
-  assign place_we          = place_valid_o;
-  assign place_waddr       = e1_gate_q;
-  assign place_wdata       = '{start: e1_start_q, index: e1_place_index, first_new: e1_first_new_q};
+  always_ff @(posedge clk_i) begin
+    p2_gate_q <= e1_gate_q;
+    p2_first_new_q <= e1_first_new_q;
+    p2_old_pending_q <= e1_old_pending_q;
+    p2_state_q <= oper_rdata[e1_place_index].state;
+    p2_last_state_q <= oper_rdata[e1_last_index].state;
+    p2_index_q <= e1_place_index;
+    p2_last_index_q <= e1_last_index;
+    p2_position_q <= e1_position_q;
+    p2_extension_q <= e1_placed_slot.extension;
+    p2_back_q <= back_diff(step_point_i.ns, e1_position_q);
+    p2_back_earlier_q <= back_diff(step_point_i.ns, e1_earlier);
+    p2_to_change_q <= time_diff(slots[!e1_bank_q].origin, step_point_i);
 
-  assign tbl_done_o        = e1_valid_q && (e1_op_q == ENGINE_TABLE);
-  assign tbl_entry_o       = oper_rdata[e1_entry_q];
+    // The change time lies after the step point here. An extension is below
+    // 2^32 ns, so one that starts more than five seconds earlier cannot
+    // reach it.
+    p3_gate_q <= p2_gate_q;
+    p3_first_new_q <= p2_first_new_q;
+    p3_extended_q <= p2_old_pending_q && (p2_to_change_q.sec <= mtn_pkg::SEC_W'(5)) &&
+        ((34'(time_span(
+        p2_to_change_q
+    )) + 34'(p2_position_q)) <= 34'(p2_extension_q));
+    p3_state_q <= p2_state_q;
+    p3_last_state_q <= p2_last_state_q;
+    p3_index_q <= p2_index_q;
+    p3_last_index_q <= p2_last_index_q;
+    p3_back_q <= p2_back_q;
+    p3_back_earlier_q <= p2_back_earlier_q;
+    p3_seconds_q <= back_seconds(p2_back_q);
+    p3_seconds_earlier_q <= back_seconds(p2_back_earlier_q);
+
+    place_gate_o <= p3_gate_q;
+    place_first_new_o <= p3_first_new_q;
+    place_state_o <= p3_extended_q ? p3_last_state_q : p3_state_q;
+    place_index_o <= p3_extended_q ? p3_last_index_q : p3_index_q;
+    place_start_q <= p3_extended_q ? back_apply(
+        step_point_i.sec, p3_back_earlier_q, p3_seconds_earlier_q, upper_prev
+    ) : back_apply(
+        step_point_i.sec, p3_back_q, p3_seconds_q, upper_prev
+    );
+  end
+
+  assign place_we    = place_valid_o;
+  assign place_waddr = place_gate_o;
+  assign place_wdata = '{start: place_start_q, index: place_index_o, first_new: place_first_new_o};
+
+  assign tbl_done_o  = e1_valid_q && (e1_op_q == ENGINE_TABLE);
+  assign tbl_entry_o = oper_rdata[e1_entry_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) tbl_pending_q <= 1'b0;
@@ -510,7 +677,8 @@ module mtn_psfp_gate_engine
 
   logic unused_bits;
   assign unused_bits = ^{e1_accept_q.accept, e1_accept_q.change_early, e1_taken.first_new,
-      e1_next_entry.interval, e1_next_entry.offset};
+      e1_next_entry.interval, e1_next_entry.offset, e1_chosen.extension, e1_chosen.length,
+      e1_placed_slot.origin, e1_placed_slot.factor};
 
   `MTN_ASSERT_NEVER(
       AcceptDuringFlush,

@@ -326,20 +326,18 @@ module mtn_psfp_gates
   assign oper_wdata = sweep_active_q ? '0 : change_oper_wdata;
 
   // STEP PLACEMENT UNITS
-  logic       [       N_UNITS-1:0]                    unit_valid;
-  engine_op_e [       N_UNITS-1:0]                    unit_op;
-  logic       [       N_UNITS-1:0][       GATE_W-1:0] unit_gate;
-  logic       [       N_UNITS-1:0]                    unit_bank;
-  logic       [       N_UNITS-1:0][             32:0] unit_position;
-  logic       [       N_UNITS-1:0][GATE_LENGTH_W-1:0] unit_length;
-  logic       [       N_UNITS-1:0][             31:0] unit_cycle;
-  psfp_time_t [       N_UNITS-1:0]                    unit_start;
-  logic       [       N_UNITS-1:0]                    unit_first_new;
-  logic       [       N_UNITS-1:0]                    unit_grant;
-  logic                                               slot_valid;
-  logic       [        UNIT_W-1:0]                    slot_unit;
-  gate_slot_t                                         slot;
-  psfp_time_t [N_STREAM_GATES-1:0]                    change_time_q;
+  logic            [       N_UNITS-1:0]             unit_valid;
+  engine_op_e      [       N_UNITS-1:0]             unit_op;
+  logic            [       N_UNITS-1:0][GATE_W-1:0] unit_gate;
+  logic            [       N_UNITS-1:0]             unit_bank;
+  logic            [       N_UNITS-1:0][      32:0] unit_position;
+  logic            [       N_UNITS-1:0]             unit_first_new;
+  logic            [       N_UNITS-1:0]             unit_old_pending;
+  logic            [       N_UNITS-1:0]             unit_grant;
+  logic                                             span_valid;
+  logic            [        UNIT_W-1:0]             span_unit;
+  gate_step_span_t                                  span;
+  psfp_time_t      [N_STREAM_GATES-1:0]             change_time_q;
 
   for (genvar u = 0; u < N_UNITS; u++) begin : g_unit
     localparam int unsigned FIRST = 2 * u;
@@ -350,28 +348,21 @@ module mtn_psfp_gates
         .FIRST_GATE    (FIRST),
         .N_OWN         (OWN)
     ) u_place (
-        .clk_i          (clk_i),
-        .rst_ni         (rst_ni),
-        .clock_i        (gate_clock),
-        .start_i        (place_start),
-        .enable_i       (enable[FIRST+:OWN]),
-        .running_i      (running[FIRST+:OWN]),
-        .accepted_i     (accepted[FIRST+:OWN]),
-        .bank_i         (bank[FIRST+:OWN]),
-        .change_i       (change_time_q[FIRST+:OWN]),
-        .req_valid_o    (unit_valid[u]),
-        .req_op_o       (unit_op[u]),
-        .req_gate_o     (unit_gate[u]),
-        .req_bank_o     (unit_bank[u]),
-        .req_position_o (unit_position[u]),
-        .req_length_o   (unit_length[u]),
-        .req_cycle_o    (unit_cycle[u]),
-        .req_start_o    (unit_start[u]),
-        .req_first_new_o(unit_first_new[u]),
-        .grant_i        (unit_grant[u]),
-        .slot_valid_i   (slot_valid && (slot_unit == UNIT_W'(u))),
-        .slot_i         (slot),
-        .busy_o         (unit_busy[u])
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .start_i          (place_start),
+        .enable_i         (enable[FIRST+:OWN]),
+        .req_valid_o      (unit_valid[u]),
+        .req_op_o         (unit_op[u]),
+        .req_gate_o       (unit_gate[u]),
+        .req_bank_o       (unit_bank[u]),
+        .req_position_o   (unit_position[u]),
+        .req_first_new_o  (unit_first_new[u]),
+        .req_old_pending_o(unit_old_pending[u]),
+        .grant_i          (unit_grant[u]),
+        .span_valid_i     (span_valid && (span_unit == UNIT_W'(u))),
+        .span_i           (span),
+        .busy_o           (unit_busy[u])
     );
   end
 
@@ -384,60 +375,60 @@ module mtn_psfp_gates
       .N_STREAM_GATES(N_STREAM_GATES),
       .N_UNITS       (N_UNITS)
   ) u_engine (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .flush_i          (step_take),
-      .refill_i         (refill),
-      .from_place_i     (from_place),
-      .running_i        (running),
-      .accepted_i       (accepted),
-      .bank_i           (bank),
-      .next_valid_i     (next_valid),
-      .next_time_i      (next_time),
-      .unit_valid_i     (unit_valid),
-      .unit_op_i        (unit_op),
-      .unit_gate_i      (unit_gate),
-      .unit_bank_i      (unit_bank),
-      .unit_position_i  (unit_position),
-      .unit_length_i    (unit_length),
-      .unit_cycle_i     (unit_cycle),
-      .unit_start_i     (unit_start),
-      .unit_first_new_i (unit_first_new),
-      .unit_grant_o     (unit_grant),
-      .slot_valid_o     (slot_valid),
-      .slot_unit_o      (slot_unit),
-      .slot_o           (slot),
-      .accept_valid_i   (accept_valid),
-      .accept_gate_i    (accept_request_gate),
-      .accept_pending_i (accept_pending),
-      .accept_grant_o   (accept_grant),
-      .tbl_valid_i      (tbl_oper_valid),
-      .tbl_gate_i       (tbl_gate_i),
-      .tbl_entry_i      (tbl_entry_i[ENTRY_W-1:0]),
-      .tbl_done_o       (tbl_oper_done),
-      .tbl_entry_o      (tbl_oper_entry),
-      .oper_we_i        (oper_we),
-      .oper_waddr_i     (oper_waddr),
-      .oper_wdata_i     (oper_wdata),
-      .slot_we_i        (slot_we),
-      .slot_waddr_i     (slot_waddr),
-      .slot_wdata_i     (slot_wdata),
-      .pending_we_i     (pending_we),
-      .pending_waddr_i  (pending_waddr),
-      .pending_wdata_i  (pending_wdata),
-      .load_valid_o     (load_valid),
-      .load_gate_o      (load_gate),
-      .load_state_o     (load_state),
-      .load_index_o     (load_index),
-      .load_time_o      (load_time),
-      .load_first_new_o (load_first_new),
-      .accept_done_o    (accept_done),
-      .accept_gate_o    (accept_gate),
-      .place_valid_o    (place_valid),
-      .place_gate_o     (place_gate),
-      .place_state_o    (place_state),
-      .place_index_o    (place_index),
-      .place_first_new_o(place_first_new)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .flush_i           (step_take),
+      .step_point_i      (gate_clock.step_point),
+      .step_at_i         (gate_clock.step_at),
+      .refill_i          (refill),
+      .from_place_i      (from_place),
+      .running_i         (running),
+      .accepted_i        (accepted),
+      .bank_i            (bank),
+      .next_valid_i      (next_valid),
+      .next_time_i       (next_time),
+      .unit_valid_i      (unit_valid),
+      .unit_op_i         (unit_op),
+      .unit_gate_i       (unit_gate),
+      .unit_bank_i       (unit_bank),
+      .unit_position_i   (unit_position),
+      .unit_first_new_i  (unit_first_new),
+      .unit_old_pending_i(unit_old_pending),
+      .unit_grant_o      (unit_grant),
+      .span_valid_o      (span_valid),
+      .span_unit_o       (span_unit),
+      .span_o            (span),
+      .accept_valid_i    (accept_valid),
+      .accept_gate_i     (accept_request_gate),
+      .accept_pending_i  (accept_pending),
+      .accept_grant_o    (accept_grant),
+      .tbl_valid_i       (tbl_oper_valid),
+      .tbl_gate_i        (tbl_gate_i),
+      .tbl_entry_i       (tbl_entry_i[ENTRY_W-1:0]),
+      .tbl_done_o        (tbl_oper_done),
+      .tbl_entry_o       (tbl_oper_entry),
+      .oper_we_i         (oper_we),
+      .oper_waddr_i      (oper_waddr),
+      .oper_wdata_i      (oper_wdata),
+      .slot_we_i         (slot_we),
+      .slot_waddr_i      (slot_waddr),
+      .slot_wdata_i      (slot_wdata),
+      .pending_we_i      (pending_we),
+      .pending_waddr_i   (pending_waddr),
+      .pending_wdata_i   (pending_wdata),
+      .load_valid_o      (load_valid),
+      .load_gate_o       (load_gate),
+      .load_state_o      (load_state),
+      .load_index_o      (load_index),
+      .load_time_o       (load_time),
+      .load_first_new_o  (load_first_new),
+      .accept_done_o     (accept_done),
+      .accept_gate_o     (accept_gate),
+      .place_valid_o     (place_valid),
+      .place_gate_o      (place_gate),
+      .place_state_o     (place_state),
+      .place_index_o     (place_index),
+      .place_first_new_o (place_first_new)
   );
 
   // ADMIN LISTS

@@ -148,6 +148,18 @@ package mtn_psfp_pkg;
     logic               first_new;  // the pending list takes effect at the step
   } gate_place_t;
 
+  // Span from the origin of the list placed at a step to the step point
+  typedef struct packed {
+    logic        needed;       // a list runs or takes effect at the step
+    logic        first_new;    // the pending list takes effect at the step
+    logic        old_pending;  // the old list runs with a change pending
+    logic        bank;         // oper bank of the list placed
+    logic        behind;       // the step point lies before the origin
+    psfp_time_t  span;
+    logic [31:0] cycle;
+    logic [31:0] factor;
+  } gate_step_span_t;
+
   // Time of a change as kept for the frames: low seconds and nanoseconds
   typedef struct packed {
     logic [LAST_CHANGE_SEC_W-1:0] sec;
