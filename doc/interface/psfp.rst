@@ -236,14 +236,20 @@ oper list, and nothing when no list runs and the change is not yet due. Every
 cycle of the old list after a step counts as starting after the acceptance
 time. The placed entry is taken at the step edge, so it is shown from the
 first cycle after the step. The entry after it is refilled after the step,
-so a change that comes less than 128 ns after P can land up to 46 cycles
-late.
+so a change that comes less than 128 ns after P can land up to
+``N_STREAM_GATES`` + 7 cycles late.
 
 The engine has one remainder unit for each pair of gates (``N_STREAM_GATES``
 / 2 units) besides the one for changes. A unit finds the position of its two
-gates in turn, in at most 110 cycles each, so every gate is placed within
-230 cycles of the rise of ``step_pending``, well inside the lead of 966 ns
-(347 cycles). We kept the lead of the time unit.
+gates in turn. Each takes two engine operations, which wait behind the
+refills, and about 90 cycles, most of them for the remainder of the span
+from the list's origin to P, one bit a cycle. The engine forms the span, the
+cycle start and the extension check for every unit in its own stages. So a
+pair is placed in about 190 cycles of the rise of ``step_pending`` when the
+refills leave the engine free, inside the lead of 966 ns (347 cycles), and
+we kept the lead of the time unit. We have not bounded the wait behind
+refills when every gate runs entries near 128 ns through the whole lead. A
+step edge that comes before every gate is placed is asserted against.
 
 Judging a frame
 ^^^^^^^^^^^^^^^
@@ -286,9 +292,9 @@ Shortest intervals
    * - 20 us
      - every frame is judged by the state at its SFD time
 
-The 128 ns cover the refill rate. The engine refills one gate per cycle, and a
-refill ends 7 cycles after the change that asked for it. When every gate
-changes in one cycle the last refill ends ``N_STREAM_GATES`` + 7 cycles
+The 128 ns cover the refill rate. The engine refills one gate per cycle, and
+a refill ends at most 7 cycles after the change that asked for it. When every
+gate changes in one cycle the last refill ends ``N_STREAM_GATES`` + 7 cycles
 later (39 cycles, 108 ns, in the cell switch). An entry shorter than 128 ns
 still runs, and its end can land late by the refills ahead of it.
 
@@ -311,8 +317,10 @@ List engine
 
 The engine takes one operation per cycle, in this order of priority: a
 refill, a step placement (context read or entry choice), an acceptance of a
-change, a table access of an oper list. Each runs through a pipeline of five
-stages, and no two operations of one gate are in it at once. RAMs sit behind
+change, a table access of an oper list. Refills and acceptances run through
+a pipeline of five stages, and no two of them for one gate are in it at
+once. A step edge drops the refills in flight, which are asked again from
+the placed position. RAMs sit behind
 the RAM wrappers:
 
 .. list-table::
@@ -327,11 +335,20 @@ the RAM wrappers:
    * - oper lists
      - 2 x ``N_STREAM_GATES``
      - one bank of 8 entries with their offsets in the cycle
-   * - contexts
+   * - list slots, one RAM per bank
+     - ``N_STREAM_GATES`` each
+     - beside each bank, its list's origin, cycle time, extension, length and
+       10^9 mod cycle time
+   * - pending changes
      - ``N_STREAM_GATES``
-     - the oper list's origin, cycle time, extension, length and 10^9 mod
-       cycle time, the pending change, and the cycle and entry of the
-       prefetched entry
+     - Tc, Tc less 128 ns, the acceptance time and the new list's entry 0
+   * - positions
+     - ``N_STREAM_GATES``
+     - cycle start and entry of the prefetched entry, and whether its cycle
+       counts as starting after the acceptance
+   * - placements
+     - ``N_STREAM_GATES``
+     - cycle start and entry found for a time step
 
 A refill reads the gate's context and its oper bank in one cycle, so it
 never waits for a walk through the list. A placement compares the position
@@ -563,15 +580,16 @@ A command takes effect in one cycle, and frames in flight see it as follows.
   last three cycles.
 * Gate entries: a write of an admin entry changes no running list. The oper
   list reads as the bank in force and changes only at a configuration
-  change. An admin access waits while a change copies the admin list (up to
-  12 cycles after the request).
+  change. An admin access waits one cycle when a change reads the admin list
+  in the same cycle.
 
 Reset and initialization
 ------------------------
 
 Core reset clears all state. After reset the unit sweeps its RAMs, which
 takes ``N_STREAMS`` cycles for the filters (and less for the meters and the
-gate RAMs, 2 x ``N_STREAM_GATES`` cycles), and then raises ``init_done_o``. From then on every filter has no SDU
+admin and oper lists, 2 x ``N_STREAM_GATES`` cycles), and then raises
+``init_done_o``. From then on every filter has no SDU
 limit, no blocking, gate 0 and no meter, every gate is disabled and so open,
 and every meter is zero. A table command is answered after the sweep. Register
 accesses are served from the first cycle after reset.
