@@ -57,8 +57,6 @@ module mtn_psfp_gate_change
     output logic                    error_o
 );
 
-  import mtn_gate_pkg::*;
-
   typedef enum logic [3:0] {
     CHANGE_IDLE,
     CHANGE_READ,
@@ -120,7 +118,7 @@ module mtn_psfp_gate_change
 
   // The span goes to the remainder unit as it is formed.
   psfp_time_t        span;
-  assign span = time_borrow(span_raw_q);
+  assign span = mtn_gate_pkg::time_borrow(span_raw_q);
 
   mtn_gate_modulo u_modulo (
       .clk_i        (clk_i),
@@ -243,11 +241,11 @@ module mtn_psfp_gate_change
           end
         end
         CHANGE_BASE: begin
-          if (time_ge(base_q, margin_q)) begin
-            change_sum_q <= time_sum(base_q, '0);
+          if (mtn_gate_pkg::time_ge(base_q, margin_q)) begin
+            change_sum_q <= mtn_gate_pkg::time_sum(base_q, '0);
             state_q      <= CHANGE_SUM;
           end else begin
-            span_raw_q <= time_diff(margin_q, base_q);
+            span_raw_q <= mtn_gate_pkg::time_diff(margin_q, base_q);
             state_q    <= CHANGE_SPAN;
           end
         end
@@ -256,29 +254,30 @@ module mtn_psfp_gate_change
         end
         CHANGE_REMAIN: begin
           if (modulo_done) begin
-            change_sum_q <= time_sum(
+            change_sum_q <= mtn_gate_pkg::time_sum(
                 margin_q, (modulo_remainder == '0) ? '0 : 33'(cycle_q) - 33'(modulo_remainder)
             );
             state_q <= CHANGE_SUM;
           end
         end
         CHANGE_SUM: begin
-          change_q      <= time_carry(change_sum_q);
+          change_q      <= mtn_gate_pkg::time_carry(change_sum_q);
           early_stage_q <= 1'b0;
           state_q       <= CHANGE_EARLY;
         end
         CHANGE_EARLY: begin
           early_stage_q <= 1'b1;
-          early_diff_q  <= back_diff(change_q.ns, 33'(GATE_SKIP_NS));
+          early_diff_q  <= mtn_gate_pkg::back_diff(change_q.ns, 33'(GATE_SKIP_NS));
           if (early_stage_q) begin
-            early_q <= back_apply(
+            early_q <= mtn_gate_pkg::back_apply(
                 change_q.sec,
                 early_diff_q,
-                back_seconds(
+                mtn_gate_pkg::back_seconds(
                     early_diff_q
                 ),
-                (mtn_pkg::SEC_W - 4)'(sub_wide(
-                    ADD_W'(change_q.sec[mtn_pkg::SEC_W-1:4]), ADD_W'(1)))
+                (mtn_pkg::SEC_W - 4)'(mtn_gate_pkg::sub_wide(
+                    mtn_gate_pkg::ADD_W'(change_q.sec[mtn_pkg::SEC_W-1:4]),
+                    mtn_gate_pkg::ADD_W'(1)))
             );
             state_q <= CHANGE_STORE;
           end
@@ -345,6 +344,7 @@ module mtn_psfp_gate_change
       (state_q inside {CHANGE_FACTOR, CHANGE_BASE, CHANGE_SPAN, CHANGE_REMAIN, CHANGE_SUM, CHANGE_EARLY, CHANGE_STORE}) |-> (wait_q != '0),
       clk_i, rst_ni)
   `MTN_ASSERT_NEVER(ModuloStartBusy, modulo_start && modulo_busy, clk_i, rst_ni)
-  `MTN_ASSERT(ChangeAfterMargin, slot_we_o |-> time_ge(change_q, margin_q), clk_i, rst_ni)
+  `MTN_ASSERT(ChangeAfterMargin, slot_we_o |-> mtn_gate_pkg::time_ge(change_q, margin_q), clk_i,
+              rst_ni)
 
 endmodule

@@ -80,18 +80,6 @@ module mtn_psfp_gate_engine
     output logic                      place_first_new_o
 );
 
-  import mtn_gate_pkg::time_ge;
-  import mtn_gate_pkg::time_sum;
-  import mtn_gate_pkg::time_carry;
-  import mtn_gate_pkg::time_diff;
-  import mtn_gate_pkg::time_borrow;
-  import mtn_gate_pkg::time_span;
-  import mtn_gate_pkg::back_diff;
-  import mtn_gate_pkg::back_seconds;
-  import mtn_gate_pkg::back_apply;
-  import mtn_gate_pkg::sub_wide;
-  import mtn_gate_pkg::ADD_W;
-
   // GRANT
   // Refills come first, then the placement units, then an acceptance and
   // last a table read. A gate with an operation in flight that writes its
@@ -106,6 +94,12 @@ module mtn_psfp_gate_engine
   logic                            grant_bank;
 
   assign refill_ask = refill_i & ~busy_q;
+
+  // Refills go round robin, so a gate that asks again at once, because its
+  // entry came late, waits for every other gate that asks.
+  logic [        GATE_W-1:0] refill_next_q;
+  logic [N_STREAM_GATES-1:0] refill_upper;
+  assign refill_upper = refill_ask & ({N_STREAM_GATES{1'b1}} << refill_next_q);
 
   always_comb begin
     grant_valid    = 1'b0;
@@ -138,6 +132,9 @@ module mtn_psfp_gate_engine
         grant_op    = ENGINE_REFILL;
         grant_gate  = GATE_W'(g - 1);
       end
+    end
+    for (int unsigned g = N_STREAM_GATES; g > 0; g--) begin
+      if (refill_upper[g-1]) grant_gate = GATE_W'(g - 1);
     end
     if (grant_valid && ((grant_op == ENGINE_STEP_LOAD) || (grant_op == ENGINE_PLACE))) begin
       unit_grant_o[grant_unit] = 1'b1;
@@ -318,13 +315,13 @@ module mtn_psfp_gate_engine
   logic                     [      31:0] s2_factor_q;
 
   assign e1_pending_slot = slots[!e1_bank_q];
-  assign e1_in_force = e1_pending_q && (time_ge(
+  assign e1_in_force = e1_pending_q && (mtn_gate_pkg::time_ge(
       step_point_i, e1_pending_slot.origin
-  ) || time_ge(
+  ) || mtn_gate_pkg::time_ge(
       step_at_i, e1_pending_slot.origin
   ));
   assign e1_chosen = e1_in_force ? e1_pending_slot : slot_rdata;
-  assign e1_behind = !time_ge(step_point_i, e1_chosen.origin);
+  assign e1_behind = !mtn_gate_pkg::time_ge(step_point_i, e1_chosen.origin);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -343,9 +340,9 @@ module mtn_psfp_gate_engine
     s2_old_pending_q <= e1_pending_q && !e1_in_force;
     s2_bank_q <= e1_in_force ? !e1_bank_q : e1_bank_q;
     s2_behind_q <= e1_behind;
-    s2_raw_q <= e1_behind ? time_diff(
+    s2_raw_q <= e1_behind ? mtn_gate_pkg::time_diff(
         e1_chosen.origin, step_point_i
-    ) : time_diff(
+    ) : mtn_gate_pkg::time_diff(
         step_point_i, e1_chosen.origin
     );
     s2_cycle_q <= e1_chosen.cycle;
@@ -357,7 +354,7 @@ module mtn_psfp_gate_engine
         old_pending: s2_old_pending_q,
         bank: s2_bank_q,
         behind: s2_behind_q,
-        span: time_borrow(s2_raw_q),
+        span: mtn_gate_pkg::time_borrow(s2_raw_q),
         cycle: s2_cycle_q,
         factor: s2_factor_q
     };
@@ -402,8 +399,8 @@ module mtn_psfp_gate_engine
 
   assign e1_placed_slot = slots[e1_bank_q];
   assign e1_earlier = e1_position_q + 33'(e1_placed_slot.cycle);
-  assign upper_prev = (mtn_pkg::SEC_W - 4)'(sub_wide(
-      ADD_W'(step_point_i.sec[mtn_pkg::SEC_W-1:4]), ADD_W'(1)
+  assign upper_prev = (mtn_pkg::SEC_W - 4)'(mtn_gate_pkg::sub_wide(
+      mtn_gate_pkg::ADD_W'(step_point_i.sec[mtn_pkg::SEC_W-1:4]), mtn_gate_pkg::ADD_W'(1)
   ));
 
   always_comb begin
@@ -440,9 +437,9 @@ module mtn_psfp_gate_engine
     p2_last_index_q <= e1_last_index;
     p2_position_q <= e1_position_q;
     p2_extension_q <= e1_placed_slot.extension;
-    p2_back_q <= back_diff(step_point_i.ns, e1_position_q);
-    p2_back_earlier_q <= back_diff(step_point_i.ns, e1_earlier);
-    p2_to_change_q <= time_diff(slots[!e1_bank_q].origin, step_point_i);
+    p2_back_q <= mtn_gate_pkg::back_diff(step_point_i.ns, e1_position_q);
+    p2_back_earlier_q <= mtn_gate_pkg::back_diff(step_point_i.ns, e1_earlier);
+    p2_to_change_q <= mtn_gate_pkg::time_diff(slots[!e1_bank_q].origin, step_point_i);
 
     // The change time lies after the step point here. An extension is below
     // 2^32 ns, so one that starts more than five seconds earlier cannot
@@ -450,7 +447,7 @@ module mtn_psfp_gate_engine
     p3_gate_q <= p2_gate_q;
     p3_first_new_q <= p2_first_new_q;
     p3_extended_q <= p2_old_pending_q && (p2_to_change_q.sec <= mtn_pkg::SEC_W'(5)) &&
-        ((34'(time_span(
+        ((34'(mtn_gate_pkg::time_span(
         p2_to_change_q
     )) + 34'(p2_position_q)) <= 34'(p2_extension_q));
     p3_state_q <= p2_state_q;
@@ -459,16 +456,16 @@ module mtn_psfp_gate_engine
     p3_last_index_q <= p2_last_index_q;
     p3_back_q <= p2_back_q;
     p3_back_earlier_q <= p2_back_earlier_q;
-    p3_seconds_q <= back_seconds(p2_back_q);
-    p3_seconds_earlier_q <= back_seconds(p2_back_earlier_q);
+    p3_seconds_q <= mtn_gate_pkg::back_seconds(p2_back_q);
+    p3_seconds_earlier_q <= mtn_gate_pkg::back_seconds(p2_back_earlier_q);
 
     place_gate_o <= p3_gate_q;
     place_first_new_o <= p3_first_new_q;
     place_state_o <= p3_extended_q ? p3_last_state_q : p3_state_q;
     place_index_o <= p3_extended_q ? p3_last_index_q : p3_index_q;
-    place_start_q <= p3_extended_q ? back_apply(
+    place_start_q <= p3_extended_q ? mtn_gate_pkg::back_apply(
         step_point_i.sec, p3_back_earlier_q, p3_seconds_earlier_q, upper_prev
-    ) : back_apply(
+    ) : mtn_gate_pkg::back_apply(
         step_point_i.sec, p3_back_q, p3_seconds_q, upper_prev
     );
   end
@@ -557,8 +554,8 @@ module mtn_psfp_gate_engine
     e3_pending_q      <= e2_pending_q;
     e3_change_q       <= e2_change_q;
     e3_start_q        <= e2_start_q;
-    e3_next_sum_q     <= time_sum(e2_start_q, e2_offset_q);
-    e3_extended_sum_q <= time_sum(e2_start_q, e2_extended_q);
+    e3_next_sum_q     <= mtn_gate_pkg::time_sum(e2_start_q, e2_offset_q);
+    e3_extended_sum_q <= mtn_gate_pkg::time_sum(e2_start_q, e2_extended_q);
   end
 
   // STAGE 4: compares and write-back
@@ -593,8 +590,8 @@ module mtn_psfp_gate_engine
     e4_pending_q      <= e3_pending_q;
     e4_change_q       <= e3_change_q;
     e4_start_q        <= e3_start_q;
-    e4_next_q         <= time_carry(e3_next_sum_q);
-    e4_extended_q     <= time_carry(e3_extended_sum_q);
+    e4_next_q         <= mtn_gate_pkg::time_carry(e3_next_sum_q);
+    e4_extended_q     <= mtn_gate_pkg::time_carry(e3_extended_sum_q);
     e4_prefetched_q   <= next_time_i[e3_gate_q];
   end
 
@@ -611,16 +608,16 @@ module mtn_psfp_gate_engine
 
   assign e4_refill = e4_valid_q && (e4_op_q == ENGINE_REFILL) && !flush_i;
   assign e4_accept = e4_valid_q && (e4_op_q == ENGINE_ACCEPT);
-  assign e4_cut = e4_pending_q && (!time_ge(
+  assign e4_cut = e4_pending_q && (!mtn_gate_pkg::time_ge(
       e4_change_q.change_early, e4_next_q
-  ) || (!e4_inside_q && e4_after_accept_q && time_ge(
+  ) || (!e4_inside_q && e4_after_accept_q && mtn_gate_pkg::time_ge(
       e4_extended_q, e4_change_q.change
   )));
   assign e4_to_new = e4_refill && e4_cut;
-  assign e4_replace = e4_accept && (!running_i[e4_gate_q] || (next_valid_i[e4_gate_q] && !time_ge(
+  assign e4_replace = e4_accept && (!running_i[e4_gate_q] || (next_valid_i[e4_gate_q] && !mtn_gate_pkg::time_ge(
       e4_change_q.change_early, e4_prefetched_q
   )));
-  assign e4_wrap_late = !e4_pending_q || time_ge(e4_next_q, e4_change_q.accept);
+  assign e4_wrap_late = !e4_pending_q || mtn_gate_pkg::time_ge(e4_next_q, e4_change_q.accept);
 
   always_comb begin
     load_valid_o     = e4_refill || e4_replace;
@@ -662,8 +659,10 @@ module mtn_psfp_gate_engine
   // GATES IN FLIGHT
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      busy_q <= '0;
+      busy_q        <= '0;
+      refill_next_q <= '0;
     end else begin
+      if (grant_valid && (grant_op == ENGINE_REFILL)) refill_next_q <= grant_gate + 1'b1;
       for (int unsigned g = 0; g < N_STREAM_GATES; g++) begin
         if (flush_i) busy_q[g] <= 1'b0;
         if (e4_valid_q && (e4_gate_q == GATE_W'(g))) busy_q[g] <= 1'b0;

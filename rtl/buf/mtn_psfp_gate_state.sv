@@ -262,6 +262,8 @@ module mtn_psfp_gate_state
                 clk_i, rst_ni)
     `MTN_ASSERT_NEVER(NewListWhileRunningNothingPending, fire && next_new_q && !pending_q, clk_i,
                       rst_ni)
+    `MTN_ASSERT(EntryTakenOnlyWhenDue,
+                $changed({current_q, index_q}) |-> $past(fire || step_take_i), clk_i, rst_ni)
     `MTN_ASSERT_NEVER(PlacedWithoutStep, shadow_valid_q && !enable_i[g], clk_i, rst_ni)
     `MTN_COVER(LoadedLate, load_valid_i && (load_gate_i == GATE_W'(g)) && mtn_gate_pkg::time_ge(
                clock_i.pred, load_time_i), clk_i, rst_ni)
