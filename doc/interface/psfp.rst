@@ -292,8 +292,9 @@ Shortest intervals
    * - 20 us
      - every frame is judged by the state at its SFD time
 
-The 128 ns cover the refill rate. The engine refills one gate per cycle, and
-a refill ends at most 7 cycles after the change that asked for it. When every
+The 128 ns cover the refill rate. The engine refills one gate per cycle,
+round robin among the gates that ask, and a refill ends at most 7 cycles
+after the change that asked for it. When every
 gate changes in one cycle the last refill ends ``N_STREAM_GATES`` + 7 cycles
 later (39 cycles, 108 ns, in the cell switch). An entry shorter than 128 ns
 still runs, and its end can land late by the refills ahead of it.
