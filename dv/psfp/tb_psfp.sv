@@ -5,7 +5,7 @@
 module tb_psfp #(
     parameter string       NAME      = "tb_psfp",
     parameter int unsigned N_STREAMS = 64,
-    parameter int unsigned N_GATES   = 4,
+    parameter int unsigned N_GATES   = 32,
     parameter int unsigned N_METERS  = 16,
     parameter int unsigned AGE_W     = 18          // idle time counts up to 2^17 cycles
 );
@@ -105,6 +105,10 @@ module tb_psfp #(
     frac = 33'(time_frac) + 33'(INCR_FRAC);
     next = time_ns + INCR_NS + longint'(frac[32]);
     if (step_pending && (next >= step_at_ns)) begin
+      for (int unsigned g = 0; g < N_GATES; g++) before_step[g] = gate_at(g, time_ns);
+      generation++;
+      stepped = 1'b1;
+      step_point = step_negative ? step_at_ns - step_offset_ns : step_at_ns + step_offset_ns;
       next = step_negative ? next - step_offset_ns : next + step_offset_ns;
       epoch <= epoch + 1'b1;
       step_pending <= 1'b0;
@@ -180,8 +184,6 @@ module tb_psfp #(
     gate_entry_t list[8];
     bit closed_invalid;
     bit closed_octets;
-    longint occurrence;
-    longint unsigned left;
   } gate_model_t;
 
   // Gate state at one instant
@@ -193,11 +195,23 @@ module tb_psfp #(
     longint occurrence;
     longint unsigned octet_max;
     longint unsigned margin;  // ns to the nearest change of state
+    int entry;
+    longint unsigned start;  // start of the entry, the gate's last change
+    longint unsigned finish;  // the next change
+    longint key;  // entry occurrence and step generation, which own the octets left
   } gate_view_t;
 
   meter_model_t  meters [ N_METERS];
   filter_model_t filters[N_STREAMS];
   gate_model_t   gates  [  N_GATES];
+  longint unsigned octets_left[N_GATES][longint];
+
+  // Every time step is a change of every gate, taken at the step point, and
+  // restarts the octets left.
+  bit stepped;
+  longint unsigned step_point;
+  longint generation;
+  gate_view_t before_step[N_GATES];
 
   // The state of a gate at time t (ns) by the rules of the gate control list
   function automatic gate_view_t gate_at(int unsigned g, longint unsigned t);
@@ -212,7 +226,11 @@ module tb_psfp #(
         limited: 1'b0,
         occurrence: -1,
         octet_max: 0,
-        margin: 64'd1 << 40
+        margin: 64'd1 << 40,
+        entry: -1,
+        start: 0,
+        finish: 64'd1 << 62,
+        key: -1
     };
     if (!gates[g].enable) return view;
     view.open = gates[g].admin_open;
@@ -221,6 +239,7 @@ module tb_psfp #(
     if (!gates[g].running) return view;
     if (t < gates[g].origin) begin
       view.margin = gates[g].origin - t;
+      view.finish = gates[g].origin;
       return view;
     end
     position = (t - gates[g].origin) % gates[g].cycle_ns;
@@ -236,6 +255,10 @@ module tb_psfp #(
         view.limited = (view.octet_max != 0);
         view.occurrence = ((t - gates[g].origin) / gates[g].cycle_ns) * 16 + k;
         view.margin = ((position - start) < (stop - position)) ? position - start : stop - position;
+        view.entry = k;
+        view.start = t - position + start;
+        view.finish = t - position + stop;
+        view.key = (generation <<< 58) + view.occurrence;
         return view;
       end
       start = stop;
@@ -243,11 +266,43 @@ module tb_psfp #(
     return view;
   endfunction
 
+  // The state that judges a frame checked at t_check whose SFD was at ts:
+  // the state before the gate's last change when the SFD came before it or
+  // in another step epoch, and the current state otherwise
+  function automatic gate_view_t gate_judged(int unsigned g, longint unsigned t_check,
+                                             longint unsigned ts, logic [EPOCH_W-1:0] ts_epoch);
+    gate_view_t current;
+    gate_view_t earlier;
+    longint unsigned last_change;
+    current = gate_at(g, t_check);
+    if (!gates[g].enable || !gates[g].running || (t_check < gates[g].origin)) return current;
+    last_change = current.start;
+    if (stepped && (step_point >= current.start)) begin
+      last_change = step_point;
+      earlier = before_step[g];
+    end else if (current.start == gates[g].origin) begin
+      earlier = current;
+      earlier.open = gates[g].admin_open;
+      earlier.ipv_valid = gates[g].admin_ipv_valid;
+      earlier.ipv = gates[g].admin_ipv;
+      earlier.octet_max = 0;
+      earlier.limited = 1'b0;
+      earlier.key = -1;
+    end else begin
+      earlier = gate_at(g, current.start - 1);
+    end
+    if ((ts_epoch != epoch) || (ts < last_change)) return earlier;
+    return current;
+  endfunction
+
   typedef struct {
     longint unsigned due;
     psfp_res_t res;
     int unsigned stream;
     bit collect;  // result kept for a later check instead of compared
+    longint unsigned check_ns;
+    longint unsigned sfd_ns;
+    logic [EPOCH_W-1:0] sfd_epoch;
   } expect_t;
 
   expect_t expected[$];
@@ -273,7 +328,8 @@ module tb_psfp #(
   endfunction
 
   function automatic psfp_res_t model(int unsigned stream, int unsigned length, bit dei,
-                                      longint unsigned at, longint unsigned at_ns);
+                                      longint unsigned at, longint unsigned at_ns,
+                                      longint unsigned ts, logic [EPOCH_W-1:0] ts_epoch);
     psfp_res_t result;
     int unsigned sdu;
     int unsigned g;
@@ -284,12 +340,9 @@ module tb_psfp #(
     result.drop = DROP_NONE;
     sdu = length - 12;
     g = filters[stream].gate;
-    view = gate_at(g, at_ns);
-    if (view.occurrence != gates[g].occurrence) begin
-      gates[g].occurrence = view.occurrence;
-      gates[g].left = view.octet_max;
-    end
-    over = view.limited && (sdu > gates[g].left);
+    view = gate_judged(g, at_ns, ts, ts_epoch);
+    if (view.limited && !octets_left[g].exists(view.key)) octets_left[g][view.key] = view.octet_max;
+    over = view.limited && (sdu > octets_left[g][view.key]);
     filters[stream].matching++;
     pass = 1'b0;
     if (filters[stream].blocked ||
@@ -306,7 +359,7 @@ module tb_psfp #(
       result.drop = DROP_STREAM_GATE;
     end else begin
       filters[stream].passing++;
-      if (view.limited) gates[g].left -= sdu;
+      if (view.limited) octets_left[g][view.key] -= sdu;
       pass = 1'b1;
       result.ipv_valid = view.ipv_valid;
       result.ipv = class_t'(view.ipv);
@@ -447,14 +500,59 @@ module tb_psfp #(
     end
   endtask
 
-  // Time at which the gate is checked: the request is taken at the next edge
-  // and checked one cycle later.
-  function automatic longint unsigned check_ns();
-    return time_ns + 5 + longint'(time_frac > 32'h71C71C70);
+  // Master time k cycles after the present one
+  function automatic longint unsigned time_ahead(int unsigned k);
+    return time_ns + INCR_NS * k + ((longint'(time_frac) + longint'(INCR_FRAC) * k) >> 32);
   endfunction
 
-  // One request in the coming cycle. The model runs at once, in request order.
+  // Time at which the gate is checked, two cycles after the request, which
+  // is presented in the next cycle
+  function automatic longint unsigned check_ns();
+    return time_ahead(3);
+  endfunction
+
+  // MASTER TIME OF PAST CYCLES
+  // A frame's SFD time is the master time of the cycle in which its SFD
+  // crossed the wire, in the epoch of that cycle.
+  localparam int unsigned HISTORY = 16384;  // cycles, beyond the longest frame and commit wait
+  longint unsigned history_ns[HISTORY];
+  logic [EPOCH_W-1:0] history_epoch[HISTORY];
+
+  always @(negedge clk) begin
+    history_ns[cycle%HISTORY] = time_ns;
+    history_epoch[cycle%HISTORY] = epoch;
+  end
+
+  // Wire time from the SFD to the last byte at 1 or 10 Gb/s, with the FCS
+  // and the preamble of the next frame, plus the wait for a write slot and
+  // commit, up to the 3.5 us that the shortest stream gate interval allows
+  function automatic longint unsigned sfd_lead_ns(int unsigned length);
+    longint unsigned wire_ns;
+    longint unsigned wait_ns;
+    wire_ns = ($urandom_range(3) == 0) ? (longint'(length) + 12) * 8 / 10 : (longint'(length) + 12) * 8;
+    wait_ns = ($urandom_range(2) == 0) ? $urandom_range(3500, 400) : $urandom_range(400, 40);
+    return wire_ns + wait_ns;
+  endfunction
+
+  int unsigned sfd_cycles_seen[4];  // SFD lead in cycles: below 1,000, 3,000, 6,000 and above
+
+  // One request in the coming cycle with an SFD time in the past
   task automatic send(input int unsigned stream, input int unsigned length, input bit dei);
+    longint unsigned lead;
+    lead = sfd_lead_ns(length) * 9 / 25 + 2;
+    if (lead >= cycle) lead = cycle - 1;
+    if (lead < 1000) sfd_cycles_seen[0]++;
+    else if (lead < 3000) sfd_cycles_seen[1]++;
+    else if (lead < 6000) sfd_cycles_seen[2]++;
+    else sfd_cycles_seen[3]++;
+    send_sfd(stream, length, dei, history_ns[(cycle+1-lead)%HISTORY],
+             history_epoch[(cycle+1-lead)%HISTORY]);
+  endtask
+
+  // One request in the coming cycle with the given SFD time. The model runs
+  // at once, in request order.
+  task automatic send_sfd(input int unsigned stream, input int unsigned length, input bit dei,
+                          input longint unsigned sfd_ns, input logic [EPOCH_W-1:0] sfd_epoch);
     expect_t item;
     @(negedge clk);
     req_valid = 1'b1;
@@ -464,10 +562,16 @@ module tb_psfp #(
     req.length = len_t'(length);
     req.tclass = class_t'($urandom_range(7));
     req.dei = dei;
+    req.ts.epoch = sfd_epoch;
+    req.ts.sec = 16'(sfd_ns / 1_000_000_000);
+    req.ts.ns = NS_W'(sfd_ns % 1_000_000_000);
     item.due = cycle + LATENCY;
     item.stream = stream;
     item.collect = collect;
-    item.res = collect ? '0 : model(stream, length, dei, cycle, check_ns());
+    item.check_ns = time_ahead(2);
+    item.sfd_ns = sfd_ns;
+    item.sfd_epoch = sfd_epoch;
+    item.res = collect ? '0 : model(stream, length, dei, cycle, time_ahead(2), sfd_ns, sfd_epoch);
     expected.push_back(item);
     @(negedge clk);
     req_valid = 1'b0;
@@ -502,8 +606,8 @@ module tb_psfp #(
           observed.push_back(res);
         end else if (res !== item.res) begin
           $error(
-              "stream %0d: result drop %0d ipv %0b/%0d yellow %0b, expected drop %0d ipv %0b/%0d yellow %0b",
-              item.stream, res.drop, res.ipv_valid, res.ipv, res.drop_eligible, item.res.drop,
+              "stream %0d (gate %0d), SFD %0d ns epoch %0d, checked at %0d ns: result drop %0d ipv %0b/%0d yellow %0b, expected drop %0d ipv %0b/%0d yellow %0b",
+              item.stream, filters[item.stream].gate, item.sfd_ns, item.sfd_epoch, item.check_ns, res.drop, res.ipv_valid, res.ipv, res.drop_eligible, item.res.drop,
               item.res.ipv_valid, item.res.ipv, item.res.drop_eligible);
           errors++;
         end else begin
@@ -572,8 +676,7 @@ module tb_psfp #(
     gates[g].length = 0;
     gates[g].closed_invalid = 1'b0;
     gates[g].closed_octets = 1'b0;
-    gates[g].occurrence = -1;
-    gates[g].left = 0;
+    octets_left[g].delete();
     for (int unsigned k = 0; k < 8; k++) gates[g].list[k] = '{0, 0, 0, 0, 0};
   endfunction
 
@@ -751,7 +854,7 @@ module tb_psfp #(
             meters[5].e = meters[5].ebs << FRAC;
             meters[5].mark_red = 1'b0;
           end
-          predicted = model(streams[n], lengths[n], 1'b0, cycles[n], 0);
+          predicted = model(streams[n], lengths[n], 1'b0, cycles[n], 0, 0, epoch);
           if (predicted !== observed[n]) match = 1'b0;
         end
         if (k == 12) begin
@@ -993,7 +1096,7 @@ module tb_psfp #(
     do begin
       reg_read(gate_reg(g, G_STATUS), status);
       polls++;
-    end while (!status[0] && (polls < 2000));
+    end while (!status[0] && (polls < 2000 + 2 * gates[g].cycle_ns / 5));
     reg_read(gate_reg(g, 12'h20), change_ns);
     reg_read(gate_reg(g, 12'h24), change_sec);
     reg_read(gate_reg(g, 12'h28), change_sec_hi);
@@ -1007,7 +1110,7 @@ module tb_psfp #(
     end
     gates[g].running = 1'b1;
     gates[g].origin = origin;
-    gates[g].occurrence = -1;
+    octets_left[g].delete();
   endtask
 
   // Send a frame only where the gate state is at least GUARD_NS from a change
@@ -1187,6 +1290,268 @@ module tb_psfp #(
     end
   endtask
 
+  // GATE STATE TO THE CYCLE
+  // STATUS shows the gate's state in the cycle in which the read is
+  // presented. A read is presented at a negedge and answered one cycle later.
+  int unsigned status_samples;
+  int unsigned change_samples[2];  // reads in the last cycle before a change and the first after
+
+  task automatic sample_status(input int unsigned g);
+    logic [31:0] value;
+    longint unsigned at;
+    gate_view_t view;
+    at = time_ns;
+    reg_req = '{valid: 1'b1, write: 1'b0, addr: {4'd0, gate_reg(g, G_STATUS)}, wdata: '0, wstrb: 4'hF};
+    do @(negedge clk); while (!reg_rsp.ready);
+    value = reg_rsp.rdata;
+    reg_req = '0;
+    view = gate_at(g, at);
+    status_samples++;
+    if ((value[2] !== view.open) || (value[3] !== view.ipv_valid) ||
+        (view.ipv_valid && (value[6:4] !== 3'(view.ipv))) ||
+        (gates[g].running && (at >= gates[g].origin) && (value[19:16] !== 4'(view.entry)))) begin
+      $error("gate %0d STATUS 0x%0h at %0d ns, model open %0b ipv %0b/%0d entry %0d (from %0d ns)",
+             g, value, at, view.open, view.ipv_valid, view.ipv, view.entry, view.start);
+      errors++;
+    end
+  endtask
+
+  function automatic longint unsigned next_ns();
+    return time_ahead(1);
+  endfunction
+
+  // Reads around the next changes of the gates given: each read falls in the
+  // last cycle before a change or the first cycle at or after it, on one of
+  // the gates, so that over many changes both sides of every gate's changes
+  // are read. A change less than 128 ns after a step point is passed over,
+  // since it may land late.
+  task automatic watch_changes(input int unsigned watched[$], input int unsigned changes);
+    for (int unsigned n = 0; n < changes; n++) begin
+      int unsigned g;
+      longint unsigned change;
+      bit after;
+      g = watched[$urandom_range(watched.size() - 1)];
+      @(negedge clk);
+      change = gate_at(g, next_ns() + 2).finish;
+      if (stepped && (change < step_point + 128) && (change >= step_point)) continue;
+      if (change > time_ns + 2_000_000) return;
+      after = $urandom_range(1);
+      if (after) begin
+        while (time_ns < change) @(negedge clk);
+      end else begin
+        while (next_ns() < change) @(negedge clk);
+      end
+      change_samples[after]++;
+      sample_status(g);
+    end
+  endtask
+
+  // FRAMES AT A WINDOW EDGE
+  // Entries of at least the shortest stream gate interval. Frames whose SFD
+  // falls just before and just after each change are sent once soon after
+  // their last byte and once after the longest wait for commit, among frames
+  // of other gates, and every one must be judged by the state at its SFD.
+  task automatic test_gate_edges(input int unsigned changes);
+    int unsigned g;
+    int unsigned others[$];
+    int unsigned judged[2];
+    typedef struct {
+      longint unsigned request;
+      longint unsigned sfd;
+      int unsigned stream;
+      int unsigned length;
+    } edge_frame_t;
+    edge_frame_t plan[$];
+    $display("frames with their SFD next to a stream gate change");
+    g = N_GATES - 1;
+    clear_gate(g);
+    gates[g].enable = 1'b1;
+    gates[g].length = 4;
+    gates[g].cycle_ns = 90_000;
+    gates[g].list[0] = '{open: 1, ipv_valid: 1, ipv: 4, octet_max: 0, interval: 22_000};
+    gates[g].list[1] = '{open: 0, ipv_valid: 0, ipv: 0, octet_max: 0, interval: 20_000};
+    gates[g].list[2] = '{open: 1, ipv_valid: 0, ipv: 0, octet_max: 20_000, interval: 27_000};
+    gates[g].list[3] = '{open: 1, ipv_valid: 1, ipv: 1, octet_max: 0, interval: 21_000};
+    write_gate_list(g);
+    write_gate_control(g);
+    for (int unsigned s = 44; s < 46; s++) begin
+      clear_filter(s);
+      filters[s].gate = g;
+      write_filter(s, 1'b1);
+    end
+    for (int unsigned s = 46; s < 48; s++) begin
+      clear_filter(s);
+      filters[s].gate = g - 1;
+      write_filter(s, 1'b1);
+      others.push_back(s);
+    end
+    start_gate(g, now_ns() - 33_333);
+    judged = '{0, 0};
+    for (int unsigned n = 0; n < changes; n++) begin
+      longint unsigned change;
+      change = gate_at(g, now_ns() + 1000).finish;
+      plan.delete();
+      for (int d = -3; d <= 3; d++) begin
+        int unsigned length;
+        longint unsigned sfd;
+        sfd = longint'(change) + longint'(d);
+        longint unsigned wire_ns;
+        length = (d == 0) ? 2000 : 60 + $urandom_range(1400);
+        wire_ns = (longint'(length) + 12) * 8;
+        plan.push_back('{request: sfd + wire_ns + 40 + $urandom_range(60), sfd: sfd,
+                         stream: 44 + $urandom_range(1), length: length});
+        plan.push_back('{request: sfd + wire_ns + 3_400 + $urandom_range(100), sfd: sfd,
+                         stream: 44 + $urandom_range(1), length: length});
+      end
+      for (int unsigned k = 0; k < 12; k++) begin
+        plan.push_back('{request: change - 2_000 + $urandom_range(24_000), sfd: 0,
+                         stream: others[$urandom_range(1)], length: 60 + $urandom_range(200)});
+      end
+      plan.sort(x) with (x.request);
+      foreach (plan[i]) begin
+        while (now_ns() + 3 < plan[i].request) @(negedge clk);
+        if (plan[i].sfd == 0) begin
+          send_clear(plan[i].stream, plan[i].length, 1'b0);
+        end else begin
+          gate_view_t at_sfd;
+          gate_view_t view;
+          at_sfd = gate_at(g, plan[i].sfd);
+          view = gate_judged(g, check_ns(), plan[i].sfd, epoch);
+          if ((view.open != at_sfd.open) || (view.ipv_valid != at_sfd.ipv_valid) ||
+              (view.entry != at_sfd.entry)) begin
+            $error("bench: gate %0d frame with SFD at %0d ns not judged by its state there", g,
+                   plan[i].sfd);
+            errors++;
+          end
+          judged[plan[i].sfd >= change]++;
+          send_sfd(plan[i].stream, plan[i].length, 1'b0, plan[i].sfd, epoch);
+        end
+      end
+    end
+    drain();
+    for (int unsigned s = 44; s < 48; s++) check_filter(s);
+    $display("edge frames: %0d with the SFD before a change, %0d at or after it", judged[0],
+             judged[1]);
+  endtask
+
+  // ALL GATES AT ONCE
+  // Every gate runs the same list from one base time, so that all change in
+  // the same cycle. The changes are requested one after another, 310 cycles
+  // apart, and are all pending together until the base time.
+  task automatic test_gate_all();
+    int unsigned watched[$];
+    int unsigned streams[$];
+    longint unsigned base;
+    logic [31:0] value;
+    $display("all %0d stream gates changing in the same cycle", N_GATES);
+    for (int unsigned g = 0; g < N_GATES; g++) begin
+      clear_gate(g);
+      gates[g].enable = 1'b1;
+      gates[g].admin_open = g[0];
+      gates[g].length = 3;
+      gates[g].cycle_ns = 520;
+      gates[g].list[0] = '{open: 1, ipv_valid: 1, ipv: g % 8, octet_max: 0, interval: 200};
+      gates[g].list[1] = '{open: 0, ipv_valid: 0, ipv: 0, octet_max: 0, interval: 150};
+      gates[g].list[2] = '{open: 1, ipv_valid: 0, ipv: 0, octet_max: 0, interval: 170};
+      write_gate_list(g);
+      write_gate_control(g);
+      watched.push_back(g);
+    end
+    for (int unsigned s = 56; s < 64; s++) begin
+      clear_filter(s);
+      filters[s].gate = (s * 5) % N_GATES;
+      write_filter(s, 1'b1);
+      streams.push_back(s);
+    end
+    base = now_ns() + longint'(N_GATES) * 900 + 10_000;
+    base = base - (base % 1000);
+    for (int unsigned g = 0; g < N_GATES; g++) begin
+      reg_write(gate_reg(g, G_CYCLE), 32'(gates[g].cycle_ns));
+      reg_write(gate_reg(g, G_EXTENSION), 32'd0);
+      reg_write(gate_reg(g, G_BASE_NS), 32'(base % 1_000_000_000));
+      reg_write(gate_reg(g, G_BASE_SEC_LO), 32'(base / 1_000_000_000));
+      reg_write(gate_reg(g, G_BASE_SEC_HI), 32'd0);
+      reg_write(gate_reg(g, G_COMMAND), 32'h1);
+      idle(310);
+    end
+    // all pending, each with the change time asked for
+    for (int unsigned g = 0; g < N_GATES; g++) begin
+      logic [31:0] change_ns;
+      logic [31:0] change_sec;
+      reg_read(gate_reg(g, G_STATUS), value);
+      reg_read(gate_reg(g, 12'h20), change_ns);
+      reg_read(gate_reg(g, 12'h24), change_sec);
+      if ((value[1:0] !== 2'b10) ||
+          (longint'(change_sec) * 1_000_000_000 + longint'(change_ns) != base)) begin
+        $error("gate %0d: STATUS 0x%0h, change at %0d s %0d ns, asked %0d ns", g, value,
+               change_sec, change_ns, base);
+        errors++;
+      end
+      gates[g].running = 1'b1;
+      gates[g].origin = base;
+    end
+    if (now_ns() + 200 > base) begin
+      $error("changes of all gates not pending before their change time");
+      errors++;
+    end
+    // the first entry lands on every gate in the same cycle
+    while (next_ns() < base) begin
+      if (next_ns() + 60 < base) send_clear(streams[$urandom_range(streams.size() - 1)], 64, 1'b0);
+      else @(negedge clk);
+    end
+    sample_status(N_GATES - 1);
+    while (time_ns < base) @(negedge clk);
+    sample_status(0);
+    sample_status(N_GATES / 2);
+    // idle, then with frames of the gates' streams
+    watch_changes(watched, 200);
+    fork
+      watch_changes(watched, 300);
+      gate_traffic(300, streams, 6, 200);
+    join
+    // steps forward and back while every gate runs
+    step_watched(watched, 1'b0, 2_000_333);
+    step_watched(watched, 1'b1, 777_001);
+    step_watched(watched, 1'b0, 64'd3 * 1_000_000_000 + 41);
+    step_watched(watched, 1'b1, 64'd2 * 1_000_000_000 + 1_000_013);
+    drain();
+    for (int unsigned s = 56; s < 64; s++) check_filter(s);
+    $display("gate STATUS reads: %0d, %0d in the last cycle before a change, %0d in the first after",
+             status_samples, change_samples[0], change_samples[1]);
+    // leave every gate disabled, which drops its list
+    for (int unsigned g = 0; g < N_GATES; g++) begin
+      clear_gate(g);
+      write_gate_control(g);
+    end
+  endtask
+
+  // A step with reads of the gates during its lead, in the first cycle after
+  // it and around the changes that follow
+  task automatic step_watched(input int unsigned watched[$], input bit negative,
+                              input longint unsigned offset);
+    int unsigned streams[$];
+    streams = '{56, 57, 58, 59};
+    @(negedge clk);
+    step_at_ns = now_ns() + 1000;
+    step_negative = negative;
+    step_offset_ns = offset;
+    step_pending = 1'b1;
+    while (now_ns() + 150 < step_at_ns) begin
+      if ($urandom_range(1)) send_clear(streams[$urandom_range(3)], 60 + $urandom_range(100), 1'b0);
+      else sample_status(watched[$urandom_range(watched.size() - 1)]);
+    end
+    while (step_pending) @(negedge clk);
+    begin
+      int unsigned g;
+      g = watched[$urandom_range(watched.size() - 1)];
+      if (gate_at(g, step_point).finish >= step_point + 128) sample_status(g);
+    end
+    after_step();
+    // frames whose SFD came before the step, in the old epoch
+    for (int unsigned n = 0; n < 6; n++) send_clear(streams[$urandom_range(3)], 64, 1'b0);
+    watch_changes(watched, 60);
+  endtask
+
   // TIME STEPS
   // The list keeps its place on the new time across steps forward and back,
   // small and large. No frame is checked within 100 ns of a step.
@@ -1203,7 +1568,15 @@ module tb_psfp #(
       idle($urandom_range(40));
     end
     while (step_pending) @(negedge clk);
+    after_step();
+  endtask
+
+  // A change less than 128 ns after the step point may land late by the
+  // refills of every gate, so no frame is checked until that time is over.
+  task automatic after_step();
+    $display("step point %0d ns, taken at %0d ns", step_point, time_ns);
     idle(40);
+    while (now_ns() < step_point + 128 + 3 * (N_GATES + 8)) @(negedge clk);
   endtask
 
   task automatic test_gate_steps();
@@ -1397,6 +1770,12 @@ module tb_psfp #(
     step_negative = 1'b0;
     step_at_ns = 0;
     step_offset_ns = 0;
+    stepped = 1'b0;
+    step_point = 0;
+    generation = 0;
+    status_samples = 0;
+    change_samples = '{0, 0};
+    sfd_cycles_seen = '{0, 0, 0, 0};
     for (int unsigned g = 0; g < N_GATES; g++) clear_gate(g);
     for (int unsigned m = 0; m < N_METERS; m++) clear_meter(m);
     for (int unsigned s = 0; s < N_STREAMS; s++) clear_filter(s);
@@ -1410,6 +1789,8 @@ module tb_psfp #(
     test_thresholds();
     test_mark_red();
     test_meter_write_race(40);
+    test_gate_all();
+    test_gate_edges(12);
     test_gate_schedule();
     test_gate_errors();
     test_gate_short();
@@ -1421,6 +1802,8 @@ module tb_psfp #(
     $display(
         "%0d results checked: %0d green, %0d yellow, %0d dropped before the meter, %0d meter drops",
         checked, outcomes[0], outcomes[1], outcomes[2], outcomes[3]);
+    $display("SFD leads in cycles: %0d below 1,000, %0d below 3,000, %0d below 6,000, %0d above",
+             sfd_cycles_seen[0], sfd_cycles_seen[1], sfd_cycles_seen[2], sfd_cycles_seen[3]);
     if (errors == 0 && checked > 0) $display("PASS %s", NAME);
     else $fatal(1, "FAIL %s: %0d errors", NAME, errors);
     $finish;
