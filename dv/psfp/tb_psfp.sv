@@ -1299,8 +1299,10 @@ module tb_psfp #(
   task automatic sample_status(input int unsigned g);
     logic [31:0] value;
     longint unsigned at;
+    logic [31:0] at_frac;
     gate_view_t view;
     at = time_ns;
+    at_frac = time_frac;
     reg_req = '{valid: 1'b1, write: 1'b0, addr: {4'd0, gate_reg(g, G_STATUS)}, wdata: '0, wstrb: 4'hF};
     do @(negedge clk); while (!reg_rsp.ready);
     value = reg_rsp.rdata;
@@ -1310,8 +1312,10 @@ module tb_psfp #(
     if ((value[2] !== view.open) || (value[3] !== view.ipv_valid) ||
         (view.ipv_valid && (value[6:4] !== 3'(view.ipv))) ||
         (gates[g].running && (at >= gates[g].origin) && (value[19:16] !== 4'(view.entry)))) begin
-      $error("gate %0d STATUS 0x%0h at %0d ns, model open %0b ipv %0b/%0d entry %0d (from %0d ns)",
-             g, value, at, view.open, view.ipv_valid, view.ipv, view.entry, view.start);
+      $error(
+          "gate %0d STATUS 0x%0h at %0d ns + 0x%08h / 2^32, model open %0b ipv %0b/%0d entry %0d from %0d ns to %0d ns",
+          g, value, at, at_frac, view.open, view.ipv_valid, view.ipv, view.entry, view.start,
+          view.finish);
       errors++;
     end
   endtask
