@@ -8,6 +8,7 @@ package tb_psfp_probe_pkg;
     mtn_pkg::psfp_req_t req;
     mtn_pkg::ptp_time_t now_request;
     mtn_pkg::ptp_time_t now_check;  // master time in the cycle after the request
+    mtn_pkg::ptp_time_t now_gate;  // master time two cycles after the request, when the gate is read
     mtn_pkg::psfp_res_t res;
     int latency;  // cycles from request to answer
   } psfp_event_t;
@@ -48,7 +49,10 @@ module tb_psfp_probe
       cycle++;
       if (cycle > 1 && time_bcast_i.now.epoch != last_epoch) step_landed.push_back(time_bcast_i.now);
       last_epoch = time_bcast_i.now.epoch;
-      foreach (open[i]) if (open[i].cycle == cycle - 1) open[i].now_check = time_bcast_i.now;
+      foreach (open[i]) begin
+        if (open[i].cycle == cycle - 1) open[i].now_check = time_bcast_i.now;
+        if (open[i].cycle == cycle - 2) open[i].now_gate = time_bcast_i.now;
+      end
 
       if (res_valid_o) begin
         if (open.size() == 0) begin
@@ -78,6 +82,7 @@ module tb_psfp_probe
         event_new.req = req_i;
         event_new.now_request = time_bcast_i.now;
         event_new.now_check = time_bcast_i.now;
+        event_new.now_gate = time_bcast_i.now;
         open.push_back(event_new);
         requests++;
       end

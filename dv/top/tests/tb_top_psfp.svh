@@ -50,6 +50,7 @@ if (1) begin : tb_top_psfp
   localparam int GATE_CYCLE_NS = 12_000;
   localparam int GATE_CYCLES = 30;
   localparam int EDGE_NS = 12;  // a check this close to an entry start may see either entry
+  localparam int STAMP_NS = 10;  // an SFD time this close to a change may be stamped on either side
 
   // Stream gate list: open, closed, open with IPV, closed, open with an octet limit
   localparam int N_ENTRIES = 5;
@@ -94,8 +95,7 @@ if (1) begin : tb_top_psfp
     // Stream gates
     bit gate_enabled[int];
     longint origin_ns[int];  // -1 while no list runs
-    longint octet_key[int];
-    longint octets_left[int];
+    longint octets_left[longint];  // by entry occurrence of the one stream gate
 
     int events_seen[int];
 
@@ -126,6 +126,48 @@ if (1) begin : tb_top_psfp
       last_cycle[index] = -1;
     endfunction
 
+    // Entry occurrence in force at a time, as a cycle number and an entry,
+    // and its start. Cycle -1 is the admin state before the list runs.
+    function void occurrence_at(int gate, longint t_ns, output longint cycle_number,
+                                output int entry, output longint start_ns);
+      longint offset = 0;
+      if (origin_ns[gate] < 0 || t_ns < origin_ns[gate]) begin
+        cycle_number = -1;
+        entry = 0;
+        start_ns = -1;
+        return;
+      end
+      entry = entry_at(t_ns, gate, cycle_number);
+      for (int e = 0; e < entry; e++) offset += ENTRY_NS[e];
+      start_ns = origin_ns[gate] + cycle_number * GATE_CYCLE_NS + offset;
+    endfunction
+
+    // The occurrences that may judge a frame checked at t_check whose SFD
+    // was stamped at ts: the state before the gate's last change when the
+    // SFD came before it, the current state otherwise. Next to the check's
+    // edge or the change, both sides are kept.
+    function void judging(int gate, longint t_check, longint ts, bit other_epoch,
+                          ref longint keys[$]);
+      keys.delete();
+      for (int side = -1; side <= 1; side += 2) begin
+        longint cycle_number;
+        longint start_ns;
+        int entry;
+        occurrence_at(gate, t_check + side * EDGE_NS, cycle_number, entry, start_ns);
+        if (cycle_number < 0) begin
+          keys.push_back(-1);
+          continue;
+        end
+        if (!other_epoch && ts >= start_ns - STAMP_NS) keys.push_back(cycle_number * 16 + entry);
+        if (other_epoch || ts < start_ns + STAMP_NS) begin
+          if (entry > 0) keys.push_back(cycle_number * 16 + entry - 1);
+          else if (cycle_number > 0) keys.push_back((cycle_number - 1) * 16 + N_ENTRIES - 1);
+          else keys.push_back(-1);
+        end
+      end
+      keys = keys.unique();
+    endfunction
+
     // Entry of a running gate at a time, and the cycle it is in
     function int entry_at(longint t_ns, int gate, output longint cycle_number);
       longint position;
@@ -140,9 +182,9 @@ if (1) begin : tb_top_psfp
       return entry;
     endfunction
 
-    // One request, with its gate check at t_ns. State changes only when
-    // apply is set.
-    function outcome_t evaluate(int handle, int length, bit dei, longint cycle, longint t_ns,
+    // One request, judged by its gate's entry occurrence key (-1: the admin
+    // state). State changes only when apply is set.
+    function outcome_t evaluate(int handle, int length, bit dei, longint cycle, longint key,
                                 bit apply);
       outcome_t outcome = '{default: 0};
       int sdu = length - 12;
@@ -151,7 +193,6 @@ if (1) begin : tb_top_psfp
       bit meter_on = index >= 0;
       longint committed_next;
       longint excess_next;
-      longint key_next;
       longint left_next;
       bit block_next = blocked[handle];
       bit red_next;
@@ -179,18 +220,12 @@ if (1) begin : tb_top_psfp
 
       // Stream gate
       if (outcome.drop == 0 && gate_enabled[gate]) begin
-        if (origin_ns[gate] < 0 || t_ns < origin_ns[gate]) outcome.drop = DROP_STREAM_GATE;
+        if (key < 0) outcome.drop = DROP_STREAM_GATE;
         else begin
-          longint cycle_number;
-          int entry = entry_at(t_ns, gate, cycle_number);
-          key_next = octet_key.exists(gate) ? octet_key[gate] : -1;
-          left_next = octets_left.exists(gate) ? octets_left[gate] : 0;
+          int entry = int'(key % 16);
+          left_next = octets_left.exists(key) ? octets_left[key] : ENTRY_OCTETS[entry];
           if (!ENTRY_OPEN[entry]) outcome.drop = DROP_STREAM_GATE;
           else if (ENTRY_OCTETS[entry] != 0) begin
-            if (key_next != cycle_number * 16 + entry) begin
-              key_next  = cycle_number * 16 + entry;
-              left_next = ENTRY_OCTETS[entry];
-            end
             if (sdu > left_next) outcome.drop = DROP_STREAM_GATE;
             else left_next -= sdu;
           end
@@ -228,11 +263,7 @@ if (1) begin : tb_top_psfp
         if (outcome.drop == DROP_STREAM_GATE) counter[handle][3]++;
         if (outcome.drop == DROP_METER) counter[handle][4]++;
         blocked[handle] = block_next;
-        if (gate_enabled[gate] && origin_ns[gate] >= 0 && t_ns >= origin_ns[gate] &&
-            outcome.drop != DROP_SDU) begin
-          octet_key[gate] = key_next;
-          octets_left[gate] = left_next;
-        end
+        if (gate_enabled[gate] && key >= 0 && outcome.drop != DROP_SDU) octets_left[key] = left_next;
         if (meter_on) begin
           committed[index] = committed_next;
           excess[index] = excess_next;
@@ -250,6 +281,7 @@ if (1) begin : tb_top_psfp
   int stream_of_id[int unsigned];
   bit expect_preemptable[int unsigned];
   int edge_requests;
+  int judged_before;  // gated frames judged by the state before the gate's last change
   int ipv_frames_seen;
   int express_frames_seen;
   int yellow_frames;
@@ -553,8 +585,11 @@ if (1) begin : tb_top_psfp
       tb_frame frame;
       longint t_ns;
       outcome_t outcome;
-      outcome_t early;
-      outcome_t late;
+      longint keys[$];
+      longint key;
+      longint sfd_ns;
+      bit other_epoch;
+      int matched;
       next_request(seen, handle, id);
       consumed[handle]++;
       frame = sent_frames[id];
@@ -565,24 +600,40 @@ if (1) begin : tb_top_psfp
       if (seen.req.dei != frame.data[14][4])
         u_h.fail($sformatf("stream %0d frame %0d: request DEI %0d", handle, id, seen.req.dei));
 
-      // A check next to an entry start may see either entry
-      t_ns = time_ns(seen.now_check);
-      early = psfp.evaluate(handle, frame.length(), frame.data[14][4], seen.cycle, t_ns - EDGE_NS,
-                            1'b0);
-      late = psfp.evaluate(handle, frame.length(), frame.data[14][4], seen.cycle, t_ns + EDGE_NS,
-                           1'b0);
-      if (early != late) begin
+      // The gate judges by the state at the frame's SFD on the wire
+      t_ns = time_ns(seen.now_gate);
+      sfd_ns = u_h.ptp.ns_at(frame.sfd_cycle) + longint'(frame.sfd_extra_ns);
+      other_epoch = u_h.ptp.epoch_at(frame.sfd_cycle) != int'(seen.now_gate.epoch);
+      psfp.judging(psfp.gate_of[handle], t_ns, sfd_ns, other_epoch, keys);
+      key = keys[0];
+      matched = 0;
+      if (keys.size() > 1) begin
         edge_requests++;
-        t_ns = same_outcome(early, seen.res) ? t_ns - EDGE_NS : t_ns + EDGE_NS;
+        foreach (keys[i])
+          if (matched == 0 &&
+              same_outcome(psfp.evaluate(handle, frame.length(), frame.data[14][4], seen.cycle,
+                                         keys[i], 1'b0), seen.res)) begin
+            key = keys[i];
+            matched = 1;
+          end
       end
-      outcome = psfp.evaluate(handle, frame.length(), frame.data[14][4], seen.cycle, t_ns, 1'b1);
+      if (psfp.gate_of[handle] == GATE) begin
+        if (keys.size() == 1 && keys[0] >= 0) begin
+          longint cycle_number;
+          longint start_ns;
+          int entry;
+          psfp.occurrence_at(GATE, t_ns, cycle_number, entry, start_ns);
+          if (key != cycle_number * 16 + entry) judged_before++;
+        end
+      end
+      outcome = psfp.evaluate(handle, frame.length(), frame.data[14][4], seen.cycle, key, 1'b1);
       if (!same_outcome(outcome, seen.res))
         u_h.fail($sformatf(
-                 {"stream %0d frame %0d at %0d ns: answer drop %0d ipv %0d/%0d yellow %0d,",
-                  " model drop %0d ipv %0d/%0d yellow %0d"},
-                 handle, id, t_ns, seen.res.drop, seen.res.ipv_valid, seen.res.ipv,
+                 {"stream %0d frame %0d SFD at %0d ns, gate read at %0d ns: answer drop %0d",
+                  " ipv %0d/%0d yellow %0d, model drop %0d ipv %0d/%0d yellow %0d (entry key %0d)"},
+                 handle, id, sfd_ns, t_ns, seen.res.drop, seen.res.ipv_valid, seen.res.ipv,
                  seen.res.drop_eligible, outcome.drop, outcome.ipv_valid, outcome.ipv,
-                 outcome.yellow));
+                 outcome.yellow, key));
       cover_outcome(handle, outcome);
       if (psfp.meter_of[handle] >= 0) begin
         int meter = psfp.meter_of[handle];
@@ -701,6 +752,8 @@ if (1) begin : tb_top_psfp
     if (protocol_errors != 0) u_h.fail($sformatf("%0d policing handshake errors", protocol_errors));
     $display("policing: %0d requests, %0d yellow frames passed, %0d checks next to a gate edge",
              requests, yellow_frames, edge_requests);
+    $display("gated stream: %0d frames judged by the state before the last change", judged_before);
+    if (judged_before == 0) u_h.fail("no gated frame was judged by the state before a change");
     $display("closest requests of one meter: %0d cycles apart", closest_meter_gap);
     $display("gated stream: %0d frames on the IPV class, %0d on class 7", ipv_frames_seen,
              express_frames_seen);
