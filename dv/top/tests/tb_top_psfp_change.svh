@@ -24,7 +24,9 @@ if (1) begin : tb_top_psfp_change
   localparam int ENTRY_NS[N_LISTS][MAX_ENTRIES] = '{'{3000, 2000, 3000, 4000}, '{1500, 2500, 4000, 0}};
 
   localparam longint EDGE_NS = 12;  // a check this close to an entry start may see either entry
-  localparam longint STEP_SETTLE_NS = 40;  // after a step the next entry can land late
+  localparam longint STAMP_NS = 10;  // an SFD this close to a change may be stamped on either side
+  localparam longint STEP_QUICK_NS = 128;  // a change this soon after a step point may land late
+  localparam longint STEP_LATE_NS = 112;  // by up to the refills of every gate, 39 cycles
   localparam longint STEP_NS[2] = '{7_777, -23_459};
   localparam longint PHASE_NS = 40_000;
 
@@ -59,10 +61,68 @@ if (1) begin : tb_top_psfp_change
     return state;
   endfunction
 
+  // Start of the entry in force at t, which is the gate's last change
+  // unless a step came later, and -1 before the first list
+  function automatic longint start_at(longint t_ns);
+    int list = change_ns >= 0 && t_ns >= change_ns ? 1 : 0;
+    longint position;
+    longint offset = 0;
+    longint start;
+    if (origin_ns[0] < 0 || t_ns < origin_ns[0]) return -1;
+    position = (t_ns - origin_ns[list]) % CYCLE_NS[list];
+    if (position < 0) position += CYCLE_NS[list];
+    start = t_ns - position;
+    for (int e = 0; e < LENGTH[list]; e++) begin
+      if (offset <= position) start = t_ns - position + offset;
+      offset += ENTRY_NS[list][e];
+    end
+    if (list == 1 && start < change_ns) start = change_ns;
+    return start;
+  endfunction
+
+  // The states that may judge a frame whose gate is read at t_check (in
+  // epoch e) and whose SFD was stamped at ts (in epoch sfd_epoch): the state
+  // before the gate's last change when the SFD came before it or in an
+  // earlier epoch, the current state otherwise. Both are kept next to the
+  // read's entry edge, next to the change, and while a change that came
+  // soon after a step may still land late.
+  function automatic void judging(longint t_check, int e, longint ts, int sfd_epoch,
+                                  ref gate_t states[$]);
+    longint reads[$];
+    states.delete();
+    reads = '{t_check - EDGE_NS, t_check + EDGE_NS};
+    if (e > 0) begin
+      longint landed = u_h.ptp.ns_at(u_h.ptp.step_cycles[e-1]);
+      longint next_start = start_at(t_check);
+      if (next_start > landed && next_start < landed + STEP_QUICK_NS &&
+          t_check < next_start + STEP_LATE_NS)
+        reads.push_back(next_start - 1);
+    end
+    foreach (reads[i]) begin
+      longint start = start_at(reads[i]);
+      longint last_change = start;
+      gate_t earlier = start < 0 ? state_at(reads[i]) : state_at(start - 1);
+      if (e > 0) begin
+        longint step_cycle = u_h.ptp.step_cycles[e-1];
+        longint landed = u_h.ptp.ns_at(step_cycle);
+        if (landed >= start) begin
+          last_change = landed;
+          earlier = state_at(u_h.ptp.ns_at(step_cycle - 1));
+        end
+      end
+      if (start < 0) states.push_back(state_at(reads[i]));
+      else begin
+        if (sfd_epoch == e && ts >= last_change - STAMP_NS) states.push_back(state_at(reads[i]));
+        if (sfd_epoch != e || ts < last_change + STAMP_NS) states.push_back(earlier);
+      end
+    end
+  endfunction
+
   tb_frame sent_frames[int unsigned];
   int answered;
   int edge_checks;
-  int after_step_checks;
+  int after_step_checks;  // frames whose SFD came in the epoch before the gate read
+  int judged_before;  // frames whose judging state is not the one at the gate read
   int ipv_frames[N_LISTS];
   int drops_by_list[N_LISTS];
   int passes_by_list[N_LISTS];
@@ -232,40 +292,46 @@ if (1) begin : tb_top_psfp_change
     end
   endtask
 
-  // Each answer against the gate model at its check time. Next to an entry
-  // start either entry may be seen, and so may the entry at the step's
-  // landing for its first few nanoseconds.
+  // Each answer against the gate model, by the state at the frame's SFD
   task automatic follow_requests();
     psfp_event_t seen;
     forever begin
       int handle;
       int unsigned id;
       longint t_ns;
-      gate_t early;
-      gate_t late;
+      longint sfd_ns;
+      int sfd_epoch;
+      int epoch;
+      tb_frame frame;
+      gate_t states[$];
       gate_t want;
       int list;
       next_request(seen, handle, id);
-      t_ns = time_ns(seen.now_check);
-      in_epoch[int'(seen.now_check.epoch)] = in_epoch.exists(int'(seen.now_check.epoch)) ?
-          in_epoch[int'(seen.now_check.epoch)] + 1 : 1;
-      early = state_at(t_ns - EDGE_NS);
-      late = state_at(t_ns + EDGE_NS);
-      want = state_at(t_ns);
-      if (early != late) begin
-        edge_checks++;
-        want = same_answer(early, seen.res) ? early : late;
-      end
-      foreach (step_landed[i])
-        if (seen.now_check.epoch == step_landed[i].epoch &&
-            t_ns - time_ns(step_landed[i]) < STEP_SETTLE_NS) begin
-          gate_t landing = state_at(time_ns(step_landed[i]) - EDGE_NS);
-          after_step_checks++;
-          if (same_answer(landing, seen.res)) want = landing;
+      frame = sent_frames[id];
+      t_ns = time_ns(seen.now_gate);
+      epoch = int'(seen.now_gate.epoch);
+      sfd_ns = u_h.ptp.ns_at(frame.sfd_cycle) + longint'(frame.sfd_extra_ns);
+      sfd_epoch = u_h.ptp.epoch_at(frame.sfd_cycle);
+      in_epoch[epoch] = in_epoch.exists(epoch) ? in_epoch[epoch] + 1 : 1;
+      judging(t_ns, epoch, sfd_ns, sfd_epoch, states);
+      want = states[0];
+      foreach (states[i]) begin
+        if (states[i] != states[0]) begin
+          edge_checks++;
+          break;
         end
+      end
+      foreach (states[i]) begin
+        if (same_answer(states[i], seen.res)) begin
+          want = states[i];
+          break;
+        end
+      end
+      if (sfd_epoch != epoch) after_step_checks++;
+      if (state_at(t_ns) != want) judged_before++;
       if (!same_answer(want, seen.res))
-        u_h.fail($sformatf("stream %0d frame %0d at %0d ns (epoch %0d): answer drop %0d ipv %0d/%0d, gate model open %0d ipv %0d/%0d",
-                           handle, id, t_ns, seen.now_check.epoch, seen.res.drop,
+        u_h.fail($sformatf("stream %0d frame %0d SFD at %0d ns (epoch %0d), gate read at %0d ns (epoch %0d): answer drop %0d ipv %0d/%0d, gate model open %0d ipv %0d/%0d",
+                           handle, id, sfd_ns, sfd_epoch, t_ns, epoch, seen.res.drop,
                            seen.res.ipv_valid, seen.res.ipv, want.open, want.ipv_valid, want.ipv));
       list = change_ns >= 0 && t_ns >= change_ns ? 1 : 0;
       if (want.open) passes_by_list[list]++;
@@ -307,8 +373,10 @@ if (1) begin : tb_top_psfp_change
                            passes_by_list[list], drops_by_list[list], ipv_frames[list]));
     if (protocol_errors != 0) u_h.fail($sformatf("%0d policing handshake errors", protocol_errors));
     for (int s = 0; s < N_STREAMS; s++) u_h.check_stream(HANDLE[s]);
-    $display("stream gate %0d: %0d answers, %0d next to an entry start, %0d right after a step",
+    $display("stream gate %0d: %0d answers, %0d next to a change, %0d with the SFD before a step",
              GATE, answered, edge_checks, after_step_checks);
+    $display("%0d frames judged by a state other than the one at the gate read", judged_before);
+    if (judged_before == 0) u_h.fail("no frame was judged by the state before a change");
     for (int list = 0; list < N_LISTS; list++)
       $display("list %0d: %0d passed (%0d with an IPV), %0d dropped", list, passes_by_list[list],
                ipv_frames[list], drops_by_list[list]);
