@@ -30,9 +30,22 @@ if (1) begin : tb_top_psfp_change
   localparam longint STEP_NS[2] = '{7_777, -23_459};
   localparam longint PHASE_NS = 40_000;
 
+  // A second gate whose entries last the shortest stream gate interval, for
+  // frames whose SFD or end falls next to a window edge
+  localparam int EDGE_GATE = 4;
+  localparam int EDGE_HANDLE = 42;
+  localparam int EDGE_FROM = 3;
+  localparam int EDGE_TO = 5;
+  localparam int EDGE_CYCLE_NS = 40_000;  // open with IPV 4 for 20 us, then closed
+  localparam int EDGE_OPEN_NS = 20_000;
+  localparam int EDGE_IPV = 4;
+  localparam int EDGE_LONG = 1500;  // 12,032 ns from SFD to the end of its FCS
+  localparam int EDGE_CASES = 6;
+
   // GATE MODEL
   longint origin_ns[N_LISTS];  // -1 until the list runs
   longint change_ns = -1;
+  longint edge_origin_ns = -1;
 
   typedef struct {
     bit open;
@@ -42,12 +55,21 @@ if (1) begin : tb_top_psfp_change
 
   // State of the gate at PTP time t. Steps only go to times after the
   // change, so the list follows from t alone.
-  function automatic gate_t state_at(longint t_ns);
+  function automatic gate_t state_at(longint t_ns, bit edge_gate = 1'b0);
     gate_t state = '{default: 0};
     int list = change_ns >= 0 && t_ns >= change_ns ? 1 : 0;
     longint position;
     longint offset = 0;
     int entry = 0;
+    if (edge_gate) begin
+      if (edge_origin_ns < 0 || t_ns < edge_origin_ns) return state;
+      position = (t_ns - edge_origin_ns) % EDGE_CYCLE_NS;
+      if (position < 0) position += EDGE_CYCLE_NS;
+      state.open = position < EDGE_OPEN_NS;
+      state.ipv_valid = state.open;
+      state.ipv = state.open ? EDGE_IPV : 0;
+      return state;
+    end
     if (origin_ns[0] < 0 || t_ns < origin_ns[0]) return state;
     position = (t_ns - origin_ns[list]) % CYCLE_NS[list];
     if (position < 0) position += CYCLE_NS[list];
@@ -63,11 +85,17 @@ if (1) begin : tb_top_psfp_change
 
   // Start of the entry in force at t, which is the gate's last change
   // unless a step came later, and -1 before the first list
-  function automatic longint start_at(longint t_ns);
+  function automatic longint start_at(longint t_ns, bit edge_gate = 1'b0);
     int list = change_ns >= 0 && t_ns >= change_ns ? 1 : 0;
     longint position;
     longint offset = 0;
     longint start;
+    if (edge_gate) begin
+      if (edge_origin_ns < 0 || t_ns < edge_origin_ns) return -1;
+      position = (t_ns - edge_origin_ns) % EDGE_CYCLE_NS;
+      if (position < 0) position += EDGE_CYCLE_NS;
+      return t_ns - position + (position < EDGE_OPEN_NS ? 0 : EDGE_OPEN_NS);
+    end
     if (origin_ns[0] < 0 || t_ns < origin_ns[0]) return -1;
     position = (t_ns - origin_ns[list]) % CYCLE_NS[list];
     if (position < 0) position += CYCLE_NS[list];
@@ -86,33 +114,34 @@ if (1) begin : tb_top_psfp_change
   // earlier epoch, the current state otherwise. Both are kept next to the
   // read's entry edge, next to the change, and while a change that came
   // soon after a step may still land late.
-  function automatic void judging(longint t_check, int e, longint ts, int sfd_epoch,
-                                  ref gate_t states[$]);
+  function automatic void judging(bit edge_gate, longint t_check, int e, longint ts,
+                                  int sfd_epoch, ref gate_t states[$]);
     longint reads[$];
     states.delete();
     reads = '{t_check - EDGE_NS, t_check + EDGE_NS};
     if (e > 0) begin
       longint landed = u_h.ptp.ns_at(u_h.ptp.step_cycles[e-1]);
-      longint next_start = start_at(t_check);
+      longint next_start = start_at(t_check, edge_gate);
       if (next_start > landed && next_start < landed + STEP_QUICK_NS &&
           t_check < next_start + STEP_LATE_NS)
         reads.push_back(next_start - 1);
     end
     foreach (reads[i]) begin
-      longint start = start_at(reads[i]);
+      longint start = start_at(reads[i], edge_gate);
       longint last_change = start;
-      gate_t earlier = start < 0 ? state_at(reads[i]) : state_at(start - 1);
+      gate_t current = state_at(reads[i], edge_gate);
+      gate_t earlier = start < 0 ? current : state_at(start - 1, edge_gate);
       if (e > 0) begin
         longint step_cycle = u_h.ptp.step_cycles[e-1];
         longint landed = u_h.ptp.ns_at(step_cycle);
         if (landed >= start) begin
           last_change = landed;
-          earlier = state_at(u_h.ptp.ns_at(step_cycle - 1));
+          earlier = state_at(u_h.ptp.ns_at(step_cycle - 1), edge_gate);
         end
       end
-      if (start < 0) states.push_back(state_at(reads[i]));
+      if (start < 0) states.push_back(current);
       else begin
-        if (sfd_epoch == e && ts >= last_change - STAMP_NS) states.push_back(state_at(reads[i]));
+        if (sfd_epoch == e && ts >= last_change - STAMP_NS) states.push_back(current);
         if (sfd_epoch != e || ts < last_change + STAMP_NS) states.push_back(earlier);
       end
     end
@@ -141,13 +170,16 @@ if (1) begin : tb_top_psfp_change
     origin_ns[0] = -1;
     origin_ns[1] = -1;
     for (int s = 0; s < N_STREAMS; s++) add_stream(s);
+    add_edge_stream();
     write_list(0);
     start_gate();
+    start_edge_gate();
 
     fork
       follow_requests();
       talker(0);
       talker(1);
+      edge_frames();
     join_none
     #(PHASE_NS * 1ns);
     write_list(1);
@@ -157,6 +189,7 @@ if (1) begin : tb_top_psfp_change
       u_h.time_step(STEP_NS[i]);
       #(PHASE_NS * 1ns);
     end
+    wait (edge_done);
     running = 1'b0;
     u_h.wait_drained();
     u_h.wait_cycles(100);
@@ -292,6 +325,129 @@ if (1) begin : tb_top_psfp_change
     end
   endtask
 
+  // WINDOW EDGES
+  task automatic add_edge_stream();
+    int status;
+    int index;
+    entry_t data = '0;
+    logic [47:0] station = u_h.station(EDGE_TO, 8'h5F);
+    u_h.fdb_static(VID, station, mask_t'(1) << EDGE_TO);
+    u_h.stream_add(EDGE_HANDLE, station, VID, 1'b0, status);
+    if (status != STATUS_OK) u_h.fail($sformatf("stream %0d refused (%0d)", EDGE_HANDLE, status));
+    data[31] = 1'b1;
+    data[39:32] = 8'(EDGE_GATE);
+    u_h.table_expect_ok(TABLE_FILTER, OP_WRITE, EDGE_HANDLE, data, index);
+    sent_ids[EDGE_HANDLE] = {};
+  endtask
+
+  function automatic logic [19:0] edge_reg(int offset);
+    return PSFP_BASE + 20'h100 + 20'(EDGE_GATE) * 20'h40 + 20'(offset);
+  endfunction
+
+  task automatic start_edge_gate();
+    logic [31:0] status;
+    logic [31:0] change_word_ns;
+    logic [31:0] change_sec;
+    for (int e = 0; e < 2; e++) begin
+      entry_t data = '0;
+      int index;
+      data[0] = e == 0;
+      data[1] = e == 0;
+      data[6:4] = e == 0 ? 3'(EDGE_IPV) : 3'd0;
+      data[63:32] = 32'(EDGE_OPEN_NS);
+      u_h.table_expect_ok(TABLE_GATE, OP_WRITE, EDGE_GATE * 32 + e, data, index);
+    end
+    u_h.reg_write(edge_reg('h00), 32'(1 | (2 << 16)));
+    u_h.reg_write(edge_reg('h04), 32'(EDGE_CYCLE_NS));
+    u_h.reg_write(edge_reg('h08), 32'd0);
+    u_h.reg_write(edge_reg('h0C), 32'd0);
+    u_h.reg_write(edge_reg('h10), 32'd0);
+    u_h.reg_write(edge_reg('h14), 32'd0);
+    u_h.reg_write(edge_reg('h18), 32'd1);
+    u_h.wait_cycles(310);
+    u_h.reg_read(edge_reg('h20), change_word_ns);
+    u_h.reg_read(edge_reg('h24), change_sec);
+    edge_origin_ns = longint'(change_sec) * 1_000_000_000 + longint'(change_word_ns[29:0]);
+    if (edge_origin_ns % EDGE_CYCLE_NS != 0)
+      u_h.fail($sformatf("stream gate %0d: change at %0d ns, off its cycle grid", EDGE_GATE,
+                         edge_origin_ns));
+    $display("stream gate %0d: list from %0d ns", EDGE_GATE, edge_origin_ns);
+  endtask
+
+  // Per window cycle one frame next to the close and one next to the open,
+  // the close case cycling through: ending 150 ns inside the window, ending
+  // 150 ns past it with its SFD inside, and an SFD 40 ns past the close.
+  // Every second cycle the frame meets bursts of the other two streams.
+  bit edge_done;
+  int edge_seen[2][2][2];  // [load][SFD inside the open window][answer passed]
+
+  task automatic edge_frames();
+    longint now;
+    longint cycle_start;
+    for (int k = 0; k < EDGE_CASES; k++) begin
+      bit load = k % 2;
+      int close_case = (k / 2) % 3;
+      longint close_ns;
+      longint open_ns;
+      longint targets[2];
+      int lengths[2];
+      now = u_h.ptp.ns_at(core_cycles);
+      cycle_start = now - ((now - edge_origin_ns) % EDGE_CYCLE_NS) + EDGE_CYCLE_NS;
+      close_ns = cycle_start + EDGE_OPEN_NS;
+      open_ns = cycle_start + EDGE_CYCLE_NS;
+      lengths[0] = close_case == 2 ? 200 : EDGE_LONG;
+      targets[0] = close_case == 0 ? close_ns - (EDGE_LONG + 4) * 8 - 150 :
+          close_case == 1 ? close_ns - (EDGE_LONG + 4) * 8 + 150 : close_ns + 40;
+      lengths[1] = 200;
+      targets[1] = k % 4 < 2 ? open_ns - 40 : open_ns + 40;
+      for (int f = 0; f < 2; f++) begin
+        tb_frame frame;
+        // the SFD follows the preamble, 64 ns after the frame is handed over
+        while (u_h.ptp.ns_at(core_cycles) < targets[f] - 64 - (load ? 2_000 : 0))
+          u_h.wait_cycles(1);
+        if (load) begin
+          for (int s = 0; s < N_STREAMS; s++)
+            repeat (12) begin
+              tb_frame burst = make_frame(u_h.station(TO[s], 8'h50 + s), u_h.station(FROM[s], 1),
+                                          int'($urandom_range(200, 64)), u_h.new_id(), 1'b1,
+                                          12'(VID), 3'd7);
+              sent_frames[burst.id] = burst;
+              sent_ids[HANDLE[s]].push_back(burst.id);
+              u_h.send(FROM[s], burst);
+            end
+          while (u_h.ptp.ns_at(core_cycles) < targets[f] - 64) u_h.wait_cycles(1);
+        end
+        frame = make_frame(u_h.station(EDGE_TO, 8'h5F), u_h.station(EDGE_FROM, 1), lengths[f],
+                           u_h.new_id(), 1'b1, 12'(VID), 3'd7);
+        sent_frames[frame.id] = frame;
+        sent_ids[EDGE_HANDLE].push_back(frame.id);
+        edge_load[frame.id] = load;
+        u_h.send(EDGE_FROM, frame);
+      end
+    end
+    now = u_h.ptp.ns_at(core_cycles);
+    while (u_h.ptp.ns_at(core_cycles) < now + 20_000) u_h.wait_cycles(16);
+    edge_done = 1'b1;
+  endtask
+
+  bit edge_load[int unsigned];
+
+  // Entries of the shortest interval or longer: the answer is the state at
+  // the SFD, whatever the wait for commit
+  function automatic void edge_outcome(int unsigned id, tb_frame frame, longint sfd_ns,
+                                       int sfd_epoch, int epoch, mtn_pkg::psfp_res_t res);
+    gate_t at_sfd = state_at(sfd_ns, 1'b1);
+    longint start = start_at(sfd_ns, 1'b1);
+    bit passed = res.drop == 0;
+    if (sfd_epoch != epoch || sfd_ns - start < STAMP_NS) return;
+    if (start_at(sfd_ns + STAMP_NS, 1'b1) != start) return;
+    edge_seen[edge_load[id]][at_sfd.open][passed]++;
+    if (passed != at_sfd.open)
+      u_h.fail($sformatf("edge frame %0d of %0d bytes, SFD at %0d ns (%0s): %0s, gate at the SFD %0s",
+                         id, frame.length(), sfd_ns, edge_load[id] ? "under load" : "idle",
+                         passed ? "passed" : "dropped", at_sfd.open ? "open" : "closed"));
+  endfunction
+
   // Each answer against the gate model, by the state at the frame's SFD
   task automatic follow_requests();
     psfp_event_t seen;
@@ -313,7 +469,7 @@ if (1) begin : tb_top_psfp_change
       sfd_ns = u_h.ptp.ns_at(frame.sfd_cycle) + longint'(frame.sfd_extra_ns);
       sfd_epoch = u_h.ptp.epoch_at(frame.sfd_cycle);
       in_epoch[epoch] = in_epoch.exists(epoch) ? in_epoch[epoch] + 1 : 1;
-      judging(t_ns, epoch, sfd_ns, sfd_epoch, states);
+      judging(handle == EDGE_HANDLE, t_ns, epoch, sfd_ns, sfd_epoch, states);
       want = states[0];
       foreach (states[i]) begin
         if (states[i] != states[0]) begin
@@ -328,7 +484,8 @@ if (1) begin : tb_top_psfp_change
         end
       end
       if (sfd_epoch != epoch) after_step_checks++;
-      if (state_at(t_ns) != want) judged_before++;
+      if (state_at(t_ns, handle == EDGE_HANDLE) != want) judged_before++;
+      if (handle == EDGE_HANDLE) edge_outcome(id, frame, sfd_ns, sfd_epoch, epoch, seen.res);
       if (!same_answer(want, seen.res))
         u_h.fail($sformatf("stream %0d frame %0d SFD at %0d ns (epoch %0d), gate read at %0d ns (epoch %0d): answer drop %0d ipv %0d/%0d, gate model open %0d ipv %0d/%0d",
                            handle, id, sfd_ns, sfd_epoch, t_ns, epoch, seen.res.drop,
@@ -373,6 +530,15 @@ if (1) begin : tb_top_psfp_change
                            passes_by_list[list], drops_by_list[list], ipv_frames[list]));
     if (protocol_errors != 0) u_h.fail($sformatf("%0d policing handshake errors", protocol_errors));
     for (int s = 0; s < N_STREAMS; s++) u_h.check_stream(HANDLE[s]);
+    u_h.check_stream(EDGE_HANDLE);
+    for (int load = 0; load < 2; load++) begin
+      $display("edge frames %0s: SFD in the window %0d passed %0d dropped, outside %0d passed %0d dropped",
+               load ? "under load" : "idle", edge_seen[load][1][1], edge_seen[load][1][0],
+               edge_seen[load][0][1], edge_seen[load][0][0]);
+      if (edge_seen[load][1][1] == 0 || edge_seen[load][0][0] == 0)
+        u_h.fail($sformatf("edge frames %0s: no frame judged on both sides of a window edge",
+                           load ? "under load" : "idle"));
+    end
     $display("stream gate %0d: %0d answers, %0d next to a change, %0d with the SFD before a step",
              GATE, answered, edge_checks, after_step_checks);
     $display("%0d frames judged by a state other than the one at the gate read", judged_before);
