@@ -358,9 +358,14 @@ in the cycle with the eight offsets of the bank side by side.
 Registers
 ---------
 
-Registers are 32 bits at byte offsets in the region. Every access is answered
-in the cycle after it is presented. Write strobes are ignored. A write to a
-read-only register and an access to an undecoded offset end with ``error``.
+Registers are 32 bits at byte offsets in the region. The unit takes an access
+in a cycle in which the request is valid and ``ready`` is low, and answers it
+in the next cycle. A request stays valid through the cycle of its answer, so a
+request that is valid in that cycle is taken one cycle later. A read returns
+the values of the cycle in which it is taken, which for ``STATUS`` is the
+gate's state at that cycle's master time. Write strobes are ignored. A write
+to a read-only register and an access to an undecoded offset end with
+``error``.
 
 .. list-table::
    :header-rows: 1
