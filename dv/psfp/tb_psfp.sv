@@ -1301,6 +1301,9 @@ module tb_psfp #(
     longint unsigned at;
     logic [31:0] at_frac;
     gate_view_t view;
+    // The unit takes no access in the cycle of an answer, so a read that
+    // would meet one is presented a cycle later and timed from there.
+    if (reg_rsp.ready) @(negedge clk);
     at = time_ns;
     at_frac = time_frac;
     reg_req = '{valid: 1'b1, write: 1'b0, addr: {4'd0, gate_reg(g, G_STATUS)}, wdata: '0, wstrb: 4'hF};
