@@ -272,11 +272,14 @@ module tb_sched_closing;
   // Sampled in the middle of the cycle, against the model at the time that
   // the DUT took at the edge before. A change may land one cycle either side.
   gate_status_t [N_LINE-1:0] observed;
+  gate_runs_t [N_LINE-1:0] observed_runs;
 
   if (EXTERNAL) begin : g_observe_external
     assign observed = gate_status;
+    assign observed_runs = '0;
   end else begin : g_observe_gates
     assign observed = dut.g_gates.u_gates.gate_status_o;
+    assign observed_runs = dut.g_gates.u_gates.gate_runs_o;
   end
 
   logic [N_LINE-1:0][NUM_CLASSES-1:0] model_previous;
