@@ -229,8 +229,8 @@ is taken at the selection.
 The latest start also carries ``gen``, the change generation of the port
 (``gate_generation_o[p]``, see configuration change in the section on
 scheduled gates) in the same cycle as ``remain``. MAC tx holds the
-generation of its port too and finds late every copy whose ``gen`` differs
-from it, whatever ``valid`` says. The generation advances when the gate
+generation of its port too and finds late every copy whose ``gen`` is
+behind it, whatever ``valid`` says. The generation advances when the gate
 engine accepts a change, 300 cycles after the request, so every copy
 selected before the acceptance that MAC tx has not started when the new
 generation reaches it comes back late, as at a step below, and is admitted
@@ -242,7 +242,9 @@ list closes at Tc. Copies selected during the 300 cycles of the preparation
 come back as well, although their latest start already counts the earliest
 change time. A copy selected after the acceptance carries the new
 generation and a latest start bounded by Tc or by the close in the new list,
-and is not affected.
+and is not affected, also when it reaches MAC tx before the new generation
+does, because MAC tx finds late only a copy whose generation is behind its
+own.
 
 The new generation reaches MAC tx at most 200 ns after the acceptance
 (a bundled-data crossing), so a copy of the old generation that MAC tx

@@ -657,8 +657,10 @@ copy's first data byte. The check applies to express copies and to the first
 fragment of preemptable copies. PAUSE frames carry no latest start, and a
 continuation fragment is never late. The copy is late when
 
-- its ``gen`` differs from the port's gate generation in the tx domain,
-  whatever ``valid`` says, or
+- its ``gen`` is behind the port's gate generation in the tx domain,
+  whatever ``valid`` says: the tx domain's generation minus ``gen``, modulo
+  2^15, is 1 to 2^14 - 1. A copy whose ``gen`` is ahead was selected after a
+  change that has not yet crossed, and is not late for it. Or
 - ``valid`` is set and the replica epoch differs from ``epoch``, or
 - ``valid`` is set and the replica time is after the latest start: the
   replica seconds minus ``sec``, modulo 4, is 1 or 2, or it is 0 and the
@@ -668,8 +670,8 @@ The gate generation of the tx domain follows ``gate_generation_i`` through
 a bundled-data crossing that is always busy, and takes a new value at most
 200 ns after it changes in the core domain. It is 0 after a tx reset until
 the first transfer arrives. The copies in flight at a tx reset are flushed,
-so a copy checked in that time carries the current generation and can only
-be found late needlessly.
+so a copy checked in that time carries the current generation and is either
+ahead of 0, or behind it and found late needlessly.
 
 A late copy is not sent. Its remaining words are read from its lane and
 dropped, it returns a ``tx_record_t`` with ``sent`` = 0 and ``late`` = 1 at

@@ -75,6 +75,14 @@ module sched_link_model #(
   longint chain_start[NUM_CLASSES];  // first return of the chain
   longint class_return_ns[NUM_CLASSES];  // last record of the class
 
+  // The MAC finds a copy late for its generation only when the generation
+  // is behind the tx domain's, modulo 2^15 (MAC specification, latest start).
+  function automatic bit generation_behind(gate_gen_t copy_gen, gate_gen_t tx_gen);
+    gate_gen_t behind;
+    behind = tx_gen - copy_gen;
+    return (behind != '0) && !behind[GATE_GEN_W-1];
+  endfunction
+
   function automatic bit visible_head(int l);
     return fifo[l].size() != 0 && fifo[l][0].visible <= cycle;
   endfunction
@@ -126,7 +134,7 @@ module sched_link_model #(
     // The MAC compares the latest start with its time at the pick, 8 byte
     // times before the first data byte.
     sfd_ns = master_ns + longint'(real'(PREAMBLE) * byte_ns[PORT]);
-    late = (copies[id].latest.gen != generation) || (copies[id].latest.valid &&
+    late = generation_behind(copies[id].latest.gen, generation) || (copies[id].latest.valid &&
         ((copies[id].latest.epoch != epoch) || (master_ns > copies[id].latest_ns)));
     // A forced late copy stands for a MAC that found its time past the
     // latest start. Later copies of the class selected before the scheduler

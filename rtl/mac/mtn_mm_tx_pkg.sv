@@ -20,11 +20,15 @@ package mtn_mm_tx_pkg;
   // Latest start check: seconds compare modulo 4, a difference of 1 or 2
   // meaning after. The fraction and the upper seconds are not needed. A copy
   // selected before the port's last gate change is late whatever its bound.
+  // A copy whose generation is ahead of the tx domain's was selected after a
+  // change that has not crossed yet, and its bound already holds.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic is_late(mtn_pkg::latest_start_t latest, mtn_pkg::ptp_time_t now,
                                    mtn_pkg::gate_gen_t generation);
     logic [1:0] seconds;
-    if (latest.gen != generation) return 1'b1;
+    mtn_pkg::gate_gen_t behind;
+    behind = generation - latest.gen;
+    if ((behind != '0) && !behind[mtn_pkg::GATE_GEN_W-1]) return 1'b1;
     if (!latest.valid) return 1'b0;
     if (now.epoch != latest.epoch) return 1'b1;
     seconds = now.sec[1:0] - latest.sec;
