@@ -411,9 +411,12 @@
     longint change_at;
     case_begin("no drop during a walk");
     set_lanes(1, 8'h00);
+    // The window of the old list is shorter than the wire time of the
+    // 1518-byte copies alone (1,235 ns at 10 Gb/s), so neither fits it
+    // whatever PATH holds.
     list = empty_list(0);
-    add_entry(list, 8'h0c, 2_000);
-    add_entry(list, 8'h00, 18_000);
+    add_entry(list, 8'h0c, 1_000);
+    add_entry(list, 8'h00, 19_000);
     close_cycle(list);
     start_list(1, list);
     wait_ns(3_000);
