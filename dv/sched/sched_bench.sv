@@ -621,6 +621,7 @@ module sched_bench #(
   endfunction
 
   function automatic void check_read();
+    note_read(int'(rd_req_lane), int'(rd_req_cell));
   endfunction
 
   function automatic void take_release();
@@ -703,6 +704,7 @@ module sched_bench #(
     info.offered_cycle = cycle;
     info.dropped_cycle = -1;
     copies[id] = info;
+    note_offer(id, head);
     order[port][tclass].push_back(id);
     outstanding++;
     e.port   = port_t'(port);
@@ -806,6 +808,7 @@ module sched_bench #(
       change_write_ns[port] = master_ns;
     end
     do @(negedge clk); while (!gate_reg_rsp.ready);
+    if (write && offset == 8'h24) change_taken_ns[port] = master_ns;
     taken_ns = dut_ns;
     rdata = gate_reg_rsp.rdata;
     if (gate_reg_rsp.error != expect_error)

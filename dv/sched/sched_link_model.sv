@@ -29,6 +29,7 @@ module sched_link_model #(
   localparam int unsigned HOLD_DELAY = 6;  // core cycles of the hold synchronizer
   localparam int unsigned GENERATION_DELAY = 36;  // crossing of the gate generation, 100 ns
   localparam longint REQUEST_BLIND_CYCLES = 1300;  // preemptable path bound and the read
+  localparam longint REMAIN_BOUND_NS = 9;  // remain counts the request from cycle 3 after t0
   localparam int unsigned PREAMBLE = 8;
   localparam int unsigned IFG = 12;
 
@@ -48,6 +49,7 @@ module sched_link_model #(
   logic [HOLD_DELAY-1:0] hold_sync;
   gate_gen_t generation_sync[GENERATION_DELAY];
   gate_gen_t generation;  // the port's gate generation as MAC tx holds it
+  longint generation_ns = -NEVER;  // the DUT's generation last changed
   logic hold;
   tx_record_t records[$];
 
@@ -386,9 +388,14 @@ module sched_link_model #(
             // A copy selected while a change is pending takes the list in force
             // at its start. Copies selected before a step and read after it,
             // behind a hold, carry the old epoch and are late at the MAC, and
-            // copies selected before a request know only the old list.
+            // copies selected before a request know only the old list. Such a
+            // copy can wait behind others of its lane for any time, so the
+            // check also needs a selection after the request: after a read
+            // that came later, or with the generation the request brought.
             if (latest.valid && !step_window && latest.epoch == epoch &&
                 cycle > change_write_cycle[PORT] + REQUEST_BLIND_CYCLES &&
+                (copies[id].selected_after_ns > change_taken_ns[PORT] + REMAIN_BOUND_NS ||
+                 (latest.gen == gate_generation_i && generation_ns > change_taken_ns[PORT])) &&
                 !(l == 1 && preempt_toggled[PORT])) begin
               longint close;
               real need;
@@ -436,6 +443,7 @@ module sched_link_model #(
       hold = 1'b0;
       foreach (generation_sync[k]) generation_sync[k] = '0;
       generation = '0;
+      generation_ns = -NEVER;
       for (int c = 0; c < NUM_CLASSES; c++) begin
         forced_at[c] = -NEVER;
         forced_latest[c] = -NEVER;
@@ -446,6 +454,7 @@ module sched_link_model #(
       hold_sync = {hold_sync[HOLD_DELAY-2:0], hold_i};
       generation = generation_sync[GENERATION_DELAY-1];
       for (int k = GENERATION_DELAY - 1; k > 0; k--) generation_sync[k] = generation_sync[k-1];
+      if (gate_generation_i != generation_sync[0]) generation_ns = master_ns;
       generation_sync[0] = gate_generation_i;
       hold = hold_sync[HOLD_DELAY-1] && preempt_active_i;
       // pushes

@@ -30,6 +30,7 @@ package sched_tb_pkg;
   longint last_request_cycle[MAX_LINE];  // cycle of the last list change request
   longint change_write_cycle[MAX_LINE] = '{default: -100_000};  // CONFIG_CHANGE written
   longint change_write_ns[MAX_LINE] = '{default: -NEVER};
+  longint change_taken_ns[MAX_LINE] = '{default: -NEVER};  // t0, the write's ready
   int unsigned late_returns_of[MAX_LINE];
   int unsigned in_flight[MAX_LINE][NUM_CLASSES];  // copies on a lane or the wire
   bit preempt_toggled[MAX_LINE];
@@ -75,6 +76,7 @@ package sched_tb_pkg;
     int unsigned   fragments;     // fragments it was sent in
     longint        offered_cycle;
     longint        dropped_cycle;  // cycle of its too-long drop event
+    longint        selected_after_ns;  // its last selection came later than this
   } copy_info_t;
 
   copy_info_t copies[int unsigned];
@@ -82,6 +84,8 @@ package sched_tb_pkg;
   int unsigned next_copy_id = 1;
   int unsigned order[MAX_LINE][NUM_CLASSES][$];  // enqueue order of copies not yet done
   int unsigned outstanding = 0;
+  int unsigned head_copy[int unsigned];  // head cell to the copy that holds it
+  longint lane_read_ns[2*MAX_LINE];  // last read request of each line lane
 
   // statistics of the run
   int unsigned sent_count = 0;
@@ -206,6 +210,32 @@ package sched_tb_pkg;
   function automatic longint close_for(int unsigned port, int unsigned tclass);
     if (gates[port].gates[tclass]) return gates[port].next_close(tclass, master_ns, 64'd20_000_000);
     return gates[port].last_close[tclass];
+  endfunction
+
+  // SELECTION TIME
+  // The bench sees no selection, only a bound below it. A lane selects its
+  // next copy only once it holds no active copy, so the copy whose head cell
+  // is read was selected after every earlier read of its lane, and after
+  // its enqueue or its last late return.
+  function automatic void note_offer(int unsigned id, int unsigned head);
+    head_copy[head] = id;
+    copies[id].selected_after_ns = master_ns;
+  endfunction
+
+  function automatic void note_read(int unsigned lane, int unsigned read_cell);
+    if (lane >= 2 * MAX_LINE) return;
+    if (head_copy.exists(read_cell) && copies.exists(head_copy[read_cell])) begin
+      int unsigned id;
+      longint after;
+      id = head_copy[read_cell];
+      if (copies[id].state == COPY_QUEUED && int'(copies[id].copy.head) == read_cell) begin
+        after = copies[id].enqueued_ns;
+        if (copies[id].returned_ns > after) after = copies[id].returned_ns;
+        if (lane_read_ns[lane] > after) after = lane_read_ns[lane];
+        copies[id].selected_after_ns = after;
+      end
+    end
+    lane_read_ns[lane] = master_ns;
   endfunction
 
   // The copy the wire must take next from a class: the oldest one not done

@@ -605,6 +605,7 @@ module tb_sched_closing;
   endfunction
 
   function automatic void check_read();
+    note_read(int'(rd_req_lane), int'(rd_req_cell));
   endfunction
 
   function automatic void take_release();
@@ -682,6 +683,7 @@ module tb_sched_closing;
     info.start_ns = 0;
     info.end_ns = 0;
     copies[id] = info;
+    note_offer(id, head);
     order[port][tclass].push_back(id);
     outstanding++;
     e.port   = port_t'(port);
@@ -773,6 +775,7 @@ module tb_sched_closing;
     };
     if (write && offset == 8'h24) change_write_cycle[port] = cycle;
     do @(negedge clk); while (!gate_reg_rsp.ready);
+    if (write && offset == 8'h24) change_taken_ns[port] = master_ns;
     taken_ns = dut_ns;
     rdata = gate_reg_rsp.rdata;
     if (gate_reg_rsp.error != expect_error)
