@@ -808,7 +808,10 @@ module sched_bench #(
       change_write_ns[port] = master_ns;
     end
     do @(negedge clk); while (!gate_reg_rsp.ready);
-    if (write && offset == 8'h24) change_taken_ns[port] = master_ns;
+    if (write && offset == 8'h24) begin
+      change_taken_ns[port] = master_ns;
+      change_taken_cycle[port] = cycle;
+    end
     taken_ns = dut_ns;
     rdata = gate_reg_rsp.rdata;
     if (gate_reg_rsp.error != expect_error)

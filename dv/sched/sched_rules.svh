@@ -574,6 +574,48 @@
     case_end("TX_OVERRUN of a preempted copy");
   endtask
 
+  // ORDER ACROSS AN ACCEPTANCE
+  // Short express copies of one class, 12 cycles apart, reach an idle 1 Gb/s
+  // line around the acceptance of a change, 300 cycles after t0, while MAC
+  // tx may not hold the new generation yet (up to 200 ns). The first copy is
+  // offered a little later at each try, so that selections fall on both
+  // sides of the acceptance. No copy may pass an earlier one of its class,
+  // which the order check of every pick sees.
+  task automatic case_acceptance_order();
+    gate_config_t list;
+    int unsigned ids[6];
+    case_begin("order across an acceptance");
+    set_lanes(0, 8'h00);
+    list = empty_list(50_000);
+    add_entry(list, 8'hff, 50_000);
+    close_cycle(list);
+    start_list(0, list);
+    for (int lead = 20; lead >= -20; lead -= 4) begin
+      while (gates[0].pending) @(posedge clk);
+      wait_ns(2_000);
+      list.base = master_ns + 10_000;
+      fork
+        program_list(0, list, 1'b1);
+        begin
+          while (!gates[0].pending) @(posedge clk);
+          while (cycle < change_taken_cycle[0] + 300 - lead) @(posedge clk);
+          for (int k = 0; k < 6; k++) begin
+            ids[k] = offer(0, 4, 60);
+            repeat (12) @(posedge clk);
+          end
+        end
+      join
+      for (int k = 0; k < 6; k++) begin
+        wait_done(ids[k], 40_000);
+        if (copies[ids[k]].state != COPY_DONE)
+          fail($sformatf("copy %0d offered %0d cycles before the acceptance not sent", ids[k],
+                         lead));
+      end
+    end
+    quiet_ports();
+    case_end("order across an acceptance");
+  endtask
+
   task automatic rule_cases();
     quiet_ports();
     case_saturated();
@@ -582,5 +624,6 @@
     case_walk();
     case_returned_per_class();
     case_overrun();
+    case_acceptance_order();
     foreach (case_results[i]) $display("%s: case %s", NAME, case_results[i]);
   endtask

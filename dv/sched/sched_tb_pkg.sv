@@ -31,6 +31,7 @@ package sched_tb_pkg;
   longint change_write_cycle[MAX_LINE] = '{default: -100_000};  // CONFIG_CHANGE written
   longint change_write_ns[MAX_LINE] = '{default: -NEVER};
   longint change_taken_ns[MAX_LINE] = '{default: -NEVER};  // t0, the write's ready
+  longint change_taken_cycle[MAX_LINE] = '{default: -100_000};
   int unsigned late_returns_of[MAX_LINE];
   int unsigned in_flight[MAX_LINE][NUM_CLASSES];  // copies on a lane or the wire
   bit preempt_toggled[MAX_LINE];
