@@ -1401,8 +1401,8 @@ module tb_psfp #(
       for (int d = -3; d <= 3; d++) begin
         int unsigned length;
         longint unsigned sfd;
-        sfd = longint'(change) + longint'(d);
         longint unsigned wire_ns;
+        sfd = longint'(change) + longint'(d);
         length = (d == 0) ? 2000 : 60 + $urandom_range(1400);
         wire_ns = (longint'(length) + 12) * 8;
         plan.push_back('{request: sfd + wire_ns + 40 + $urandom_range(60), sfd: sfd,
