@@ -21,6 +21,7 @@ module sched_bench #(
   localparam int unsigned SCENARIO_RUN = 5;
   localparam int unsigned SCENARIO_WINDOWS = 6;
   localparam int unsigned SCENARIO_CHANGE = 7;
+  localparam int unsigned SCENARIO_CLOSING = 8;
   localparam int unsigned N_LANES = 2 * N_LINE + 1;
   localparam int unsigned N_QENTRIES = 1024;
   localparam int unsigned N_CELLS = 4096;
@@ -1257,6 +1258,7 @@ module sched_bench #(
 
   `include "sched_cases.svh"
   `include "sched_rules.svh"
+  `include "sched_closing.svh"
 
   // REPORT
   int unsigned irq_count = 0;
@@ -1383,6 +1385,7 @@ module sched_bench #(
       SCENARIO_RUN: long_run();
       SCENARIO_WINDOWS: windows_run();
       SCENARIO_CHANGE: change_run();
+      SCENARIO_CLOSING: closing_run();
       default: fail("unknown scenario");
     endcase
 

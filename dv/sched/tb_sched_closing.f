@@ -8,4 +8,5 @@
 sched_model_pkg.sv
 sched_tb_pkg.sv
 sched_link_model.sv
+sched_bench.sv
 tb_sched_closing.sv
