@@ -22,8 +22,10 @@ COVERAGE_VARIANTS := cell_switch drive_bridge
 
 # Unit benches, each a build of its own, add hits to the points of both
 # variants but bring no points of their own
+# tb_psfp is left out, because Verilator 5.052 stops with an internal error
+# on a type declared inside one of its blocks.
 COVERAGE_UNIT_TESTS ?= tb_egress_random tb_frer tb_fwd_pipeline tb_gate_engine tb_mac_gmii \
-  tb_mac_xgmii tb_psfp tb_regs tb_stats tb_store_traffic tb_time_unit
+  tb_mac_xgmii tb_regs tb_stats tb_store_traffic tb_time_unit
 COVERAGE_TESTS = $(foreach v,$(COVERAGE_VARIANTS),$(COVERAGE_TESTS_$(v))) $(COVERAGE_UNIT_TESTS)
 
 # The longer runs of make regress

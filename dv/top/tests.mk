@@ -37,4 +37,8 @@ TOP_SECOND_SEED := tb_top_flood tb_top_frer tb_top_frer_wrap tb_top_express tb_t
   tb_top_learning tb_top_psfp tb_top_psfp_yellow tb_top_reset_core tb_top_reset_port tb_top_smoke \
   tb_top_trap tb_top_tsfifo tb_top_unicast tb_top_vlan
 $(foreach t,$(TOP_SECOND_SEED),$(eval REGRESS_SEEDS_$(t) := 2))
+# Seed 2 of tb_top_unicast reaches the test plan's cover point of a receive
+# error before 65 bytes, which seed 1 does not.
+SEEDS_tb_top_unicast := 1 2
+REGRESS_SEEDS_tb_top_unicast :=
 DUT_tb_bridge_ring := mtn_switch_core
