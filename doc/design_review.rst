@@ -140,7 +140,9 @@ Second review
        before the start. A late copy returns to the core in order for a
        later window, so its cells stay referenced until its SFD.
      - ``tb_sched_sr1`` (late copies return in order), ``tb_egress_gates``,
-       ``tb_mac_gmii`` (late copies at the MAC).
+       ``tb_mac_gmii`` (late copies at the MAC), ``tb_sched`` (saturated
+       latest start, returned copies per class, too-long drop of a returned
+       copy), ``tb_top_gate_long_window``.
    * - SR-2
      - An offset step of -1 s leaves a gate list waiting a second for its
        next change, and a first synchronization to 1.7e9 s leaves it hours
@@ -151,7 +153,9 @@ Second review
        from its base and cycle time, and switches to it at the step.
        Admission treats the step as a possible close.
      - ``tb_gate_engine`` and ``tb_sched`` (steps of -1 s and +1.7e9 s
-       during a gate run, a pending change included).
+       during a gate run, a pending change included, and a step forward to
+       just before a close more than 2^24 ns away and back),
+       ``tb_top_gate_long_window``.
    * - SR-3
      - 1,024 streams of one key type in 512 sets of 4 ways overflow by
        about 38 entries on average, so most random stream sets do not fit
@@ -235,7 +239,8 @@ round after it.
        advance, and its class's usable window is the run clear of holds, so
        a class open only under a hold has its head copy dropped.
      - ``tb_gate_engine`` (time to the hold, hold-free windows),
-       ``tb_sched_windows``
+       ``tb_sched_windows``, ``tb_sched`` (``hold_remain`` in every cycle,
+       with a change pending and prepared)
    * - TR-4
      - Ten ports reset their tx side together with ingress at line rate.
        The walks send 160 egress events, one per cycle, and the eight-entry
@@ -283,8 +288,8 @@ The changes planned for timing closure (lane FIFO depth in core-domain RAM,
 write and read slots ranked by speed, express copies first at enqueue, run
 tables for admission, one shared stream gate engine, backpressure on the
 statistics input, oversize frames) were read by one reviewer in the same
-way. CR-3 and CR-4 are fixed. The others belong to changes that are not
-built yet, and ``doc/known_issues.rst`` lists them.
+way. CR-2 to CR-5 are fixed. CR-1 belongs to the lane FIFO change, which
+is not built yet, and ``doc/known_issues.rst`` lists it.
 
 .. list-table::
    :header-rows: 1
@@ -312,8 +317,14 @@ built yet, and ``doc/known_issues.rst`` lists them.
        enqueue of one frame's copies and the tag edit, about 520 ns in all.
      - high
      - The write side serves 10G express lanes first, and the budget lists
-       every term.
-     - not built (``tb_perf_tsn_1518`` misses the 10G target)
+       every term. The read slots serve urgent lanes and express starts of
+       one speed in one round robin, 10G first, and commit enqueues express
+       copies first. The egress specification's budget comes to 480 ns at
+       10G, and to 2,446 ns at 1G, which misses 2 us on paper (listed).
+     - ``tb_perf_cyclic`` (an express stream into every egress port at once
+       against preemptable load at line rate), ``tb_perf_tsn_1518`` and
+       ``tb_perf_tsn_mixed`` with the stage monitor (breakdown in
+       ``doc/test_plan.rst``)
    * - CR-3
      - A 292-byte copy of a class open 2,500 ns per cycle at 1 Gb/s is
        shorter than the window but never fits with the path bound, so it is
@@ -330,13 +341,214 @@ built yet, and ``doc/known_issues.rst`` lists them.
        admits a frame into the new list's closed window.
      - medium
      - Each run table has a valid flag. Until it is set every class closes
-       at Tc at the latest and the pending list takes no part in the
-       too-long rule.
-     - ``tb_sched_change``, ``tb_top_gate_midframe``
+       at Tc at the latest, and no copy is dropped for its window until the
+       new table is valid. It is then judged against both lists.
+     - ``tb_sched_change``, ``tb_top_gate_midframe``, ``tb_sched`` (no drop
+       during the walk of a 256-entry list)
    * - CR-5
      - A stream gate judged at commit drops a frame that ended inside its
        window when the commit waited under load, and passes it when idle.
      - medium
      - Judge the gate, and take its internal priority, at the frame's
-       ingress SFD time. The stream gates are still judged at commit.
-     - not built
+       ingress SFD time, with each gate's last change time and previous
+       state kept. The judgement is exact when every entry lasts at least
+       20 us (see RR-5 and RR-6).
+     - ``tb_psfp`` (frames with their SFD next to a stream gate change,
+       sent soon after their end and after the longest commit wait),
+       ``tb_top_psfp_change`` (frames ending just inside and just outside a
+       20 us window, idle and under load)
+
+Findings of the admission and latency round
+===========================================
+
+These faults were found while the scheduler, tracker and read-slot changes
+were specified, built and tested, by reading the specification and by the
+scheduler testbench's new checks. Each is fixed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 28 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - AR-1
+     - A preemptable copy selected while its class closes more than
+       2^24 - 1 ns later carries no latest start. A step then brings the
+       close near, and express load keeps the copy back until 7 to 77 us
+       after its class closed. A latest start 2^21 ns or more ahead was also
+       formed in 22 bits and came out early.
+     - high
+     - Every copy of a gated port carries a latest start, the saturated
+       bound past the range of ``remain``, formed in 26 bits. A step changes
+       the epoch, so MAC tx returns every copy it has not started.
+     - ``tb_sched`` (saturated latest start), ``tb_top_gate_long_window``
+   * - AR-2
+     - A copy selected before a configuration change request still waits
+       in its lane at Tc, behind more than about 510 bytes of express
+       copies at 1 Gb/s, and starts with its class closed by the new list.
+     - high
+     - Each accepted change advances a gate change generation of the port.
+       Every copy carries the generation of its selection, and MAC tx
+       returns a copy of another generation late, to be admitted again.
+     - ``tb_sched_closing``, ``tb_gate_engine`` (generation count),
+       ``tb_mac_gmii`` and ``tb_mac_xgmii`` (copies of an older generation)
+   * - AR-3
+     - A late copy at the front of a lane's one returned FIFO waits for its
+       window, and the returned copies of other classes behind it can
+       neither go nor be dropped as too long.
+     - medium
+     - Returned copies are kept as one list per class in a store per lane,
+       and the front copy of each class is eligible on its own.
+     - ``tb_sched`` (returned copies per class, too-long drop of a returned
+       copy), ``tb_sched_sr1``
+   * - AR-4
+     - ``TX_OVERRUN`` misses a preempted frame that the express frames
+       between its fragments stretch past its close.
+     - low
+     - The tx record carries the end time of the last fragment, and the
+       overrun count compares it with the close.
+     - ``tb_sched`` (``TX_OVERRUN`` of a preempted copy)
+   * - AR-5
+     - While a change is prepared, ``hold_remain`` is bounded from the
+       time one cycle before its output cycle, so it reads 2 ns high, and
+       the preparation bound stays 5 cycles past the acceptance, 43 us below
+       the Tc bound.
+     - low
+     - The hold bound is taken against its own output cycle and ends in the
+       cycle in which Tc reaches the output. The gates specification gives
+       the cycles.
+     - ``tb_sched`` (``hold_remain`` while a change is prepared)
+
+Review of the admission and latency round
+=========================================
+
+The specification as changed by that round (read slots and write slots by
+speed, commit, path bounds and the latency budget, the gate change
+generation, saturated latest starts, ``hold_remain``, the too-long rules,
+the per-class returned copies, ``TX_OVERRUN`` and the shared stream gate
+engine) was read by one reviewer with the requirements and the plan only.
+RR-3 is fixed. ``doc/known_issues.rst`` lists each of the others, and no
+test covers them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 28 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix, or the fix proposed
+     - Covered by
+   * - RR-1
+     - The 1 Gb/s express budget sums to 2,446 ns against 2 us: a write
+       slot behind the other 1G express lanes, a read start behind 64 slots
+       (D_e 800 ns) and a 123-byte preemptable tail. A two-cell frame on
+       aligned 1G ports waits a second write round as well.
+     - high
+     - Rank every express start ahead of urgent lanes, with a higher 10G
+       low-water mark, and count two-cell frames in the write-slot term.
+     - none
+   * - RR-2
+     - D_e at 1G assumes one express copy per lane. A 10G port left on the
+       reset lane map sends best-effort 64-byte frames as express, and its
+       starts hold a 1G express start for about 75 slots (918 ns against
+       800 ns), so best-effort load delays a scheduled frame.
+     - medium
+     - Give a lane the express-start rank only while its pending FIFO is
+       empty.
+     - none
+   * - RR-3
+     - A copy selected in the cycle after an acceptance carries the new
+       generation, but the tx domain still holds the old one for up to 200
+       ns, so MAC tx returns it late, which the specification says does not
+       happen. The scheduler testbench then saw the next copy of the same
+       queue, checked once the new generation had crossed, sent ahead of it.
+     - high
+     - Fixed: MAC tx finds a copy late only when its generation is behind
+       the tx domain's, modulo 2^15.
+     - ``tb_sched`` (order across an acceptance, and the order check of the
+       random part), ``tb_mac_gmii`` and ``tb_mac_xgmii`` (a copy behind is
+       late)
+   * - RR-4
+     - Setting ``GATE_CONTROL.ENABLE`` or writing ``ADMIN_GATE_STATES``
+       while no list runs closes a class without a new generation, so a
+       copy already selected (without a latest start, or with the saturated
+       bound) starts with its class closed.
+     - medium
+     - Advance the generation on those writes, at most once every 300
+       cycles.
+     - none
+   * - RR-5
+     - A preemptable ingress frame held by express frames or a hold of the
+       sender reaches policing over 20 us after its SFD, so it is judged by
+       the state before the last change, not at its SFD.
+     - medium
+     - Judge the gate at header lookup, or bound reassembly with a timeout.
+     - none
+   * - RR-6
+     - A change cuts an old entry to under 20 us at Tc, or a step places a
+       gate just before an entry end, so a frame sees two changes and is
+       judged by the wrong state.
+     - medium
+     - Skip entries that Tc would cut below 20 us, and keep the last change
+       before each step for frames of the old epoch.
+     - none
+   * - RR-7
+     - Twelve or more stream gates with 32 ns entries need more than one
+       refill a cycle, so placements, acceptances and table commands of the
+       shared engine never run.
+     - medium
+     - Refuse stream gate entries under 128 ns and reserve engine cycles
+       for placements and acceptances.
+     - none
+   * - RR-8
+     - Eight multicast 1G express frames of nine copies each end in
+       consecutive write slots ahead of a 10G express frame, which then
+       waits about 53 cycles at enqueue instead of the 24 budgeted.
+     - medium
+     - Bound the wait by every staged express frame and budget it, or let
+       another queue's express copy pass the backlog.
+     - none
+   * - RR-9
+     - The selection round robin across ports can add up to nine cycles to
+       a 10G express selection, about 25 ns beyond the budget.
+     - low
+     - Add the round robin to the selection term.
+     - none
+   * - RR-10
+     - ``TX_OVERRUN`` at 10G adds a fixed 13 ns to ``frag_end`` where the
+       last FCS byte ends 7 to 16 ns after it, so a copy 2 ns past its
+       close is missed and one 5 ns before it is counted.
+     - low
+     - Have the MAC report the exact end.
+     - none
+   * - RR-11
+     - The read-wait table gives 6 slots at 10G and 64 at 1G, but an urgent
+       preemptable lane can wait 7 and 66.
+     - low
+     - Give urgent lanes rows of their own.
+     - none
+   * - RR-12
+     - A copy with the saturated latest start held by PAUSE refreshes for
+       about 3 s passes the check of seconds modulo 4 and starts whatever
+       its gate state.
+     - low
+     - Age the lane's next copy at MAC tx, or compare more seconds bits.
+     - none
+   * - RR-13
+     - A larger ``HOLD_ADVANCE`` written while a list runs leaves the
+       too-long rule on stale hold-free windows, so a head copy is neither
+       sent nor dropped until the next change.
+     - low
+     - Clear ``windows_known`` on the write until the table is rebuilt.
+     - none
+   * - RR-14
+     - A head copy flagged too long while the statistics input is not ready
+       meets a change request, and the specification both drops it and
+       keeps it.
+     - low
+     - State one rule.
+     - none
