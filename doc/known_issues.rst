@@ -12,40 +12,44 @@ Features not built
 * Layout (``make pnr``), equivalence of the netlist, netlist simulation from
   unknown values, and the fast corner have not been run. Hold timing has not
   been checked.
-* ``make coverage`` is not part of ``make ci`` and has not passed on this
-  tree, so line and branch coverage is unmeasured in CI. It builds one Verilator
-  model per top-level harness and runs the top-level tests in it, but no
-  complete run has finished. The cell switch harness ``tb_top`` builds, and
-  every test in it stops at time zero on a null handle in
-  ``tb_top_merge_verify`` (``watch_verifies`` waits on a partner's merge
-  receiver before the partner registers it), so there are no cell switch
-  counts. The only counts are those of ``tb_bridge_ring`` alone, 74.6% of the
-  drive bridge's lines and 65.5% of its branches, without
-  ``tb_bridge_smoke`` and ``tb_bridge_regs``.
-* ``make coverage`` does not fit the 12 minutes of four jobs aimed at in CI.
-  The cell switch harness is about 300 MB of C++: its Verilator step took
-  about 10 CPU-minutes, which no job count shortens, and its compile at
-  ``-O0`` about 20 more. ``tb_top_trap`` ran 3.4 CPU-minutes under
-  Verilator at ``-O0`` and ``tb_bridge_ring`` 3 at ``-O1``. From these we
-  expect the whole target to need about two CPU-hours, roughly 35 minutes of
-  four jobs.
-* Under Verilator's random start, which also reaches the testbench's own
-  variables, ``tb_bridge_ring`` fails (a frame that is no motion copy reaches
-  node 0), so the coverage runs start every variable at zero.
-* ``make ci`` misses the half hour on 8 cores. ``.ci/run`` took 2,226 s (37
-  minutes) on 8 cores in a clean clone, in a run whose first 9 minutes
-  shared the machine with an earlier run that was being stopped. Its longest
-  parts are the whole-switch tests, 67 s (``tb_top_trap``) to 625 s
-  (``tb_top_gates``) of CPU a seed, the six short line-rate runs (124 s to
-  523 s each), the mutants (416 s with two jobs) and the equivalence proof
-  of M44 (about 9 minutes). The whole is about 300 CPU-minutes, so a machine
-  of 2 cores would need about two and a half hours, past the 120 minutes a
-  CI run is given. The full-size line-rate runs left CI for ``make perf``,
-  whose two 1,518-byte runs take about two CPU-hours each.
-* Express latency at 10 Gb/s with every feature on and every port at line
-  rate misses the 0.5 us target (see ``tb_perf_tsn_1518`` below). The
-  specification's bound for an express lane with every lane loaded is 790
-  ns. At 1 Gb/s the same runs stay under 1.1 us against 2 us.
+* ``make coverage`` runs in ``make ci`` over a reduced set of runs and
+  misses 90% of lines and branches on both variants (87.5% of lines and 81.9% of branches of the cell switch, 89.0% and 81.0% of the drive bridge). Under
+  Verilator at ``-O0`` the cell switch harness simulates about 0.26 us a
+  CPU-second and the unit benches run about ten times slower than in the
+  simulator, so CI affords one harness run of each variant
+  (``tb_top_smoke``, ``tb_bridge_regs``) and ten unit benches. ``tb_psfp``
+  is left out, because Verilator 5.052 stops with an internal error on a type
+  declared inside one of its blocks. The MAC
+  merge benches, ``tb_bridge_ring`` and the other top-level tests run in the
+  simulator only, and ``make coverage-full`` (part of ``make regress``) adds
+  some of them. ``coverage-full`` has not been run.
+* ``make ci`` misses its budget. The last ``.ci/run`` on 8 cores stopped
+  after 29 minutes and 202 CPU-minutes at the failed proof of M61, with every
+  test, coverage and mutant run done and 3 of the 17 proofs, so a whole run
+  needs about 220 CPU-minutes, against 180. The largest parts are the top-level tests on one seed
+  each (about 70 CPU-minutes), coverage (about 40, of which the cell switch
+  harness build alone is about 13), the short perf runs (about 25), the
+  proofs (about 25) and the mutants (about 17). A run pinned to two cores was
+  stopped after 50 minutes with 2 of its 194 test runs done, so the time on
+  2 cores is not measured. We expect about two hours there, past the 120
+  minutes that a CI run is given. The further seeds, the full perf runs and
+  the longer coverage runs already wait in ``make regress``, so a further
+  cut needs shorter top-level tests or a faster coverage build.
+* The express latency budget of the egress specification, with every lane
+  of the switch loaded, sums to 480 ns at 10 Gb/s against 500 ns and to
+  2,446 ns at 1 Gb/s against 2 us. At 1 Gb/s the preemptable tail that
+  cannot be fragmented takes 1,176 ns, and a 1 Gb/s express start can wait
+  711 ns for read slots behind the 10 Gb/s lanes and each other 1 Gb/s lane.
+  The runs measure at most 1,118 ns at 1 Gb/s. The review of the round
+  (RR-1, RR-8 and RR-9 of ``doc/design_review.rst``) also finds waits the
+  budget leaves out: a second write round for two-cell frames on aligned 1G
+  ports, a backlog of multicast express frames at enqueue (about 80 ns at
+  10G) and the selection round robin across ports (about 25 ns).
+* The read slots do not follow the plan's strict order of urgent 10 Gb/s
+  lanes ahead of 10 Gb/s express starts. Urgent lanes and express starts of
+  one speed share one round robin, because with the strict order urgent
+  lanes refilling their FIFOs could hold a 10 Gb/s express start for about
+  20 read slots, which leaves no budget for the 0.5 us target.
 * Express latency with only preemptable traffic competing meets its target
   in ``tb_perf_latency`` with ``addFragSize`` 0. At ``addFragSize`` 3
   the MAC's share alone exceeds the 2 us target at 1 Gb/s (2.22 us measured
@@ -57,41 +61,23 @@ Features not built
   left 56 failing core endpoints, worst -220 ps, in the flow meter (47) and
   the port gate timelines (9), and misses by 48 ps by the estimate. The
   same meter meets in the cell switch and alone. See ``doc/timing.rst``.
-* Commit now holds policing and replication, which add 12 cycles, and an
-  express frame can wait behind up to 7 frames already in those stages
-  (DR-9 allowed one).
-
 Failing tests
 =============
 
 Each of these is in ``dv/known_failures.txt``.
 
-* ``tb_perf_tsn_1518`` (seed 1): with every feature on, one express frame of
-  1,952 took 551.5 ns from its last ingress byte to its egress SFD at 10
-  Gb/s, against the 500 ns target. No frame was lost. The specification's
-  path bound for an express lane with every lane of the switch loaded is 790
-  ns at 10 Gb/s, so the target holds only while fewer lanes compete for read
-  slots.
-* ``tb_perf_tsn_1518`` in ``make perf-short`` (seed 1, listed as
-  ``tb_perf_tsn_1518.1.short``): one express frame also takes 551.5 ns at 10
-  Gb/s, and with a twentieth of the frames no frame is preempted on ports 6
-  and 7, which the test requires of every port. No frame was lost.
-* ``tb_sched`` (seeds 1 to 4 and 6) and ``tb_sched_windows`` (seed 2):
-  ``hold_remain`` reads 0 in single samples taken 0.1 to 18 us before the
-  hold next rises, with the hold low and no change or step pending, where
-  the gates specification gives the time to that rise less
-  ``HOLD_ADVANCE`` and 6 ns. Admission is only pessimistic in those cycles.
-* ``tb_sched`` (seeds 1 and 4): a preemptable class 1 copy selected when its
-  class closes 200 ms later carries no latest start, because ``remain`` is
-  all ones past 2^24 - 1 ns. Express frames of two classes loaded without
-  a pause keep it off the wire until 7 to 40 us after its class closed, and
-  MAC tx has nothing to check it against. A latest start for such copies
-  (the saturated bound, for example) would close this.
-* ``tb_sched`` (seed 3) and ``tb_sched_sr1`` (seed 1): a head copy that fits
-  no window of the running list is dropped 400 cycles to 4.8 us after it
-  could be (in ``tb_sched_sr1`` a copy back at the front of its lane after
-  a forced late return, 4.8 us after the Tc of the list it does not fit).
-  The specification drops it as soon as its admission flag is current.
+* ``tb_perf_tsn_1518`` (seed 1, full size in ``make perf``): 551.5 ns at
+  10 Gb/s before the read slots were ranked by speed. With a tenth of the
+  frames it passes at 247.3 ns, and the full run has not been repeated.
+* ``tb_store_arbiter`` (seed 2), ``tb_store_congestion`` (1),
+  ``tb_store_core_reset`` (1, 2), ``tb_store_rate1518`` (1), ``tb_store_rate64``
+  (2) and ``tb_store_rate65`` (1): the ``StepBeforePlaced`` assertion of the
+  shared stream gate engine fires in the store bench. These runs passed before
+  the stream gates moved to one engine, so this is a regression of that
+  change, found by the CI run and not yet traced.
+* Coverage below 90% in ``make ci`` (see above), listed as
+  ``coverage.<variant>.<lines|branches>`` so that the target reports the
+  miss and fails only on a build, a run or a count that fails.
 
 Weaknesses
 ==========
@@ -168,8 +154,6 @@ Store
   keeps the buffer from running out.
 * Reserve cells are charged at every destination port, and the per-class
   cell limit counts every queued copy in full.
-* An express frame can wait behind two frames at commit (the one being
-  enqueued and the one in the commit stage), one more than the plan allows.
 * The release FIFO holds 16 releases. The egress side releases at most one
   copy per read slot, which keeps it far from full.
 * The store's bench never sends events without a stream.
@@ -221,10 +205,6 @@ MAC merge
 Gates and scheduler
 -------------------
 
-* Until the walk of a pending list has ended (up to 538 cycles after the
-  request), only the running list's windows count for the too-long rule, so
-  a head copy that fits only the new list is dropped if it reaches the head
-  in that time.
 * Express frames can keep a preemptable copy off the wire past its latest
   start in gate cycle after gate cycle (one copy of ``tb_sched`` seed 3 came
   back late five times). The check that no copy comes back late more than
@@ -260,33 +240,70 @@ Gates and scheduler
   run table.
 * A step that becomes pending while a change is being prepared cancels the
   change and counts it as an error.
-* A copy selected while its class has no close within 2^24 - 1 ns carries
-  no latest start. A step announced after the selection can bring a close
-  near, and the copy can then start after it, because MAC tx checks only a
-  valid latest start. The scheduler testbench's new checks show it in
-  ``tb_sched`` seeds 1 and 4.
 * A copy behind an earlier copy of its queue in flight still takes that
   copy's latest start when it is earlier, so that order holds. It can then
   be late although it would have fit its own window, but it is never given
   a latest start that has already passed.
-* A late copy at the front of its lane blocks the returned copies of other
-  classes behind it, because the lane keeps one returned FIFO.
-  ``TX_OVERRUN`` misses a preempted frame stretched only by the express
-  frames between its fragments.
+* Every copy of a port with gates enabled carries a latest start, so one
+  that waits more than about 16.7 ms (a long received PAUSE) comes back late
+  and counts in ``LATE``.
+* A copy selected while its port's gates are disabled carries no latest
+  start and is found stale only by its gate generation, which wraps after
+  32,767 accepted changes.
+* A write of ``ADMIN_GATE_STATES`` while no list runs, or setting
+  ``GATE_CONTROL.ENABLE``, closes a class without a new gate change
+  generation, so a copy already selected without a latest start or with the
+  saturated bound can still start with its class closed (RR-4). Found by
+  reading, not shown by a test.
+* A 10G port left on the reset lane map sends best-effort traffic as
+  express, and its express starts can hold a 1G express start past D_e
+  (RR-2).
+* ``TX_OVERRUN`` at 10G takes the end of a fragmented copy as ``frag_end``
+  plus a fixed 13 ns, up to 6 ns off the last FCS byte (RR-10). The read-wait
+  table of the egress specification is one slot short for urgent
+  preemptable lanes at 10G and two at 1G (RR-11).
+* A copy with the saturated latest start that PAUSE refreshes hold for about
+  3 s passes the latest start check, which compares the seconds modulo 4
+  (RR-12).
+* A larger ``HOLD_ADVANCE`` written while a list runs leaves the too-long
+  rule on stale hold-free windows (RR-13), and the specification gives two
+  outcomes for a copy flagged too long while the statistics input is not
+  ready when a change request comes (RR-14).
+* The specification gives no cycle figure for the event of a too-long drop
+  or for the settling of a returned copy's flag. The scheduler testbench
+  assumes 4 and 3 cycles.
+* Two failures were seen once with random sequences other than those of
+  the fixed seeds, when an extra testbench process shifted them: a class 3
+  copy of ``tb_sched_change`` (seed 1) on the wire from 1000182109 to
+  1000193381 ns with its gate closed at 1000192746 ns, so it ended after its
+  close, and 8 errors of the saturated latest start case of ``tb_sched``
+  (seed 2). Neither has been traced. Neither shows on the seeds that the
+  tests run, and ``tb_sched_change`` seeds 3 to 8 also pass.
+* The split of the tx tracker into its returned-copy store and its overrun
+  stage, and of sequence recovery into its counters, was checked by the
+  unit and top-level tests and the formal runs only. An equivalence proof of
+  the old and new sequence recovery gave no answer in 15 minutes.
 * Line copies release their cells at the tx record, so the store holds up to
   about 8 more copies per line lane than before.
 
 Per-stream filtering and policing
 ---------------------------------
 
-* Each stream gate is still a list engine of its own, about 4,450 um2 each
-  by synthesis of one engine, so the 32 stream gates of the cell switch are
-  most of the policing unit's area. The engines drop the time left and the
-  hold and share the time terms, but each keeps its remainder unit, its
-  three flop RAMs and its change and step pipelines. A shared remainder unit
-  would not serve a step in time.
-* In a one-entry stream gate list the interval octet count restarts only at
-  a configuration change or a step.
+* A frame whose SFD came more than one stream gate change before its
+  policing request (entries under 20 us, or a change soon after a step) is
+  judged by the state before the last change, not by its state at the SFD
+  time. A preemptable ingress frame held by express frames or a hold can
+  reach policing over 20 us after its SFD (RR-5), and a change or a step can
+  make an entry shorter than 20 us at run time (RR-6).
+* The step placement of the shared stream gate engine has no bound that
+  includes the wait behind refills. Twelve or more gates with 32 ns entries
+  would leave no engine cycle for placements, acceptances and table
+  commands (RR-7). A step edge before every gate is placed is asserted
+  against.
+* One stream gate configuration change is prepared at a time, so a
+  ConfigChange of another gate in the first 300 cycles of a change is
+  refused.
+* The files of the shared stream gate engine have no mutant rows yet.
 * Meters run on a count of core cycles, not on PTP time, so a step neither
   fills nor drains them.
 * No top-level test reaches the two error closes of a stream gate.
@@ -408,10 +425,6 @@ Formal proofs
   tagless frames are not proved.
 * The RAM form of the single-clock FIFO and every mid-traffic reset are
   checked in simulation only.
-* The eqy proof of M44 is split by eqy into about 1,700 partitions, one per
-  bit of the wide records and counters, and takes most of the formal target's
-  time. Grouped into fewer partitions, it left partitions that the solvers
-  did not finish in a few minutes.
 * The SymbiYosys miter of M50 did not finish within the 15 minutes that
   ``make formal`` gives a proof. After 14 minutes its model was still being
   converted for the solver, so ``make formal`` fails while M50 is listed in
@@ -420,71 +433,41 @@ Formal proofs
 Mutants
 -------
 
-The table holds 75 rows. M47 to M84 come from a second draw over every RTL
+The table holds 77 rows. M47 to M84 come from a second draw over every RTL
 file that had no row, about one row per 300 lines of logic, with the small
 files of a unit drawn as one group (``dv/mutants/draw --seed second-draw
---plan dv/mutants/draw_groups.txt``). The gate engine and scheduler files
-were left out of that draw because they were being rewritten, and so were
-the models of the PDK's RAM macros (``rtl/common/asap7/``), which are not
-taped out. From this draw on, a line is drawn only if its text is unique in
-its file, so that the runner can still find it after edits above it.
+--plan dv/mutants/draw_groups.txt``). The models of the PDK's RAM macros
+(``rtl/common/asap7/``), which are not taped out, have no rows. From that
+draw on, a line is drawn only if its text is unique in its file, so that the
+runner can still find it after edits above it. Later draws replaced rows
+whose lines left their files: M85 and M86 over the gate engine and
+scheduler files that had no row (``--seed third-draw``), M90 over the files
+split from the tx tracker and sequence recovery (``--seed split-draw``), and
+M91 over the commit admission file (``--seed commit-draw``).
 
-* M61 survives with no test, proof or waiver. Both waivers are taken, so it
-  is listed by id in ``dv/known_failures.txt``, and ``make mutants`` reports
-  it as a surviving known issue instead of failing. The requirement that
-  every survivor be killed or proved is not met for it.
-* M61 keeps a stale lost-record count when a tx reset of
-  a port comes after a walk that ended with records left over. A count is
-  left over only when a tx reset finds more lost records on a lane than
-  copies pending there. That needs the MAC to write a record for a copy that
-  is not pending, which the specification rules out and the tracker flags
-  as ``RecordWithoutCopy`` when such a record is taken. While every record
-  belongs to a pending copy, each walk step takes one lost record, the
-  count is zero when the walk ends, and both sides agree. A monitor of the
-  stale state in a copy of the mutant saw none in five runs of
-  ``tb_egress_resets`` and ``tb_egress_resets_multi``, whose tx resets
-  found lost records 22 times in one of them. A proof would need a model of the MAC's records, which we
-  have not written, and both waivers are taken.
-* M50 (``rd_req_i`` raised in every read slot) makes the buffer manager read
-  a link in every slot. This changes ``rd_next_o`` only outside word 0 of a
-  read cell, where the specification leaves it undefined, and delays the
-  free-list prefetch by one cycle at most, never past the next slot grant.
-  eqy cannot prove it because the outputs do differ, so a SymbiYosys miter
-  of the store and its mutated copy checks the defined outputs instead,
-  bounded at 24 cycles at one line port with 8 cells. Its cover task reaches
-  word 0 of a read cell at cycle 13. The bounded proof has not finished yet.
-  Reading and flattening the two stores takes about 5 minutes. Bitwuzla
-  then took over a minute a cycle from cycle 10 and Yices from cycle 7, and
-  ABC, after 9 minutes of conversion, was at cycle 7 when we stopped it. No
-  run found a failure. The miter stays in ``dv/mutants/equivalent/`` but
-  is not listed in ``dv/mutants/equivalent.tsv``, so ``make formal`` does not
-  run it, and M50 takes the waiver that M35 left (below).
-* M62 adds a loop pass that writes past the end of ``lane_projection_q``,
-  which changes nothing. eqy proves it at one line port in about 90 s once
-  every matched net is grouped into one partition. With a partition for
-  each bit it had not finished on the tracker in any of five tries of up to
-  10 minutes.
+* M50 (``rd_req_i`` raised in every read slot), waived before because eqy
+  could not prove it and its miter did not finish, is now killed by
+  ``tb_store_arbiter`` (seed 2), whose write-slot order check grew with the
+  express-first write slots, so its waiver is withdrawn. The miter stays in
+  ``dv/mutants/equivalent/`` but is not run.
 * M17 stays waived. eqy cannot prove it, because its two sides differ only
   while ``stage_count_q`` is 3, which no run from reset reaches, and eqy
   starts the mutated side from any state.
-* M84 is proved equivalent at one port of each kind with the bridge's table
-  sizes, not at the size of the cell switch.
-* M35 and M45 left the table. The gate engine split moved M35's line into
-  another file, and the per-function latent periods left M45's text in two
-  places in its file. M35 had been waived, so its waiver went to M50. The
-  equivalence proofs of ``dv/mutants/equivalent.tsv`` run in ``make
-  formal``.
-* M53 and M83 needed new checks. ``tb_store_pool`` sends one frame longer
-  than an 8-cell pool and checks that the pool holds exactly 8 cells, and
-  ``tb_top_regs`` and ``tb_bridge_regs`` check that AXI4-Stream ``tready``
-  stays low during a core reset.
-* Nine rows have left the mutant table because rewrites removed their lines
-  or left their text in several places (M08, M13, M14, M18, M35, M36, M37,
-  M38, M45). M37
-  had survived and was not proved equivalent before its line went.
-* Inside ``make ci`` on 8 cores the mutants run with two jobs beside the
-  other targets. The whole table of 77 rows, M35 and M45 included, took
-  427 s there.
+* M61 survives and is listed in ``dv/known_failures.txt``. Its SymbiYosys
+  harness with a model of the MAC's tx records proved it on the tracker as
+  it was, but it was written before the tracker's split and its per-class
+  returned copies and no longer elaborates, so it is not run.
+* M62 and M90 are proved with eqy. M84 is proved at one port of each kind
+  with the bridge's table sizes, not at the size of the cell switch.
+* Eleven rows have left the table because rewrites removed their lines,
+  moved them to other files or left their text in several places (M08, M13,
+  M14, M18, M35, M36, M37, M38, M44, M45, M47). M37 had survived and was not
+  proved equivalent before its line went, and M44 had been proved.
+* In the CI run of this tree the 77 rows gave 71 killed, 5 proved
+  equivalent and 1 waived (M17), with no survivor, but the proof of M61 then
+  failed to elaborate, so M61 counts as a surviving known issue. A mutant now runs against
+  every seed of its test, those that CI leaves to ``make regress``
+  included, so that fewer CI seeds never let a mutant survive.
 
 Physical design
 ---------------
