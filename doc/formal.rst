@@ -339,7 +339,11 @@ its own files from ``dv/`` and the mutant from ``build/mutants/<id>/`` below
 that folder. An eqy script passes only when eqy exits 0 and reports the
 designs equivalent. A SymbiYosys miter (``.sby``), used where the two sides
 differ only in outputs that the specification leaves undefined, passes only
-when sby exits 0 with a pass. A row whose proof or mutant line is missing
+when sby exits 0 with a pass. A SymbiYosys harness of the design alone
+(``dv/mutants/equivalent/M61.sby``) proved M61 on the tx tracker before its
+split, by showing that the mutated line takes the value of the original in
+every reachable state under the specification's input rules. It no longer
+elaborates, so M61 is not listed and is not run. A row whose proof or mutant line is missing
 fails. Rows added to the table are picked up at the next run, and
 ``dv/mutants/equivalent/README.rst`` gives the reason and size of each
 proof.

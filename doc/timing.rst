@@ -642,6 +642,45 @@ layout and by 220 ps on ideal clocks at 56 endpoints: 47 in the meter
 switch and alone, so its sizing in the small design differs, and we did not
 find out why. The cell switch was not synthesized again.
 
+Policing unit with the shared stream gate engine
+------------------------------------------------
+
+We synthesized the policing unit (``mtn_psfp``) alone at the cell switch's
+sizes, keeping every module, before and after the stream gates moved to one
+shared list engine. Each run took about 6 minutes. The timing of a run that
+keeps every module is not a sign-off figure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - 32 list engines
+     - Shared engine
+   * - Cells
+     - 1,105,776
+     - 230,772
+   * - Flops
+     - 207,914
+     - 47,629
+   * - Area
+     - 171,523 um2
+     - 54,042 um2
+   * - RAM macros
+     - 40 of 128 x 64
+     - 40 of 128 x 64 and 31 of 64 x 64
+   * - Failing core endpoints
+     - 9,218 (9,151 in the gates), worst -315.9 ps
+     - 2, both in the meter, worst -44.8 ps
+
+The 17 remainder units of the new engine take 7,979 um2 and the per-gate
+state 6,589 um2. The gate RAMs have 32 rows in macros of 64, so about half
+of each macro is unused. Neither variant has been synthesized whole since
+this change, nor since this tree's changes to the read and write slots,
+commit, the scheduler and the tx tracker. The returned-copy select of
+``mtn_egress`` that the fourth run names is gone, because the returned
+copies moved to a store per lane in the tx tracker, and the overrun end has
+one more pipeline stage.
+
 Notes
 -----
 
