@@ -42,11 +42,13 @@ level interrupt.
   to the host.
 - Shared buffer of 64-byte cells in four single-port banks, one cell write and
   one cell read every four cycles, free list and cell chains, reference
-  counts, reserves and shared pools for cells and queue entries, express
-  lanes committed first.
+  counts, reserves and shared pools for cells and queue entries. Write slots
+  serve express lanes first, 10G ahead of 1G, and commit enqueues express
+  copies first at a fixed policing and replication latency.
 - Egress queues of eight classes per port, strict priority and a credit-based
-  shaper per class, a read-slot arbiter that serves lanes with a frame on the
-  wire first, tx records, and a count of records written per lane, with the
+  shaper per class, a read-slot arbiter that serves urgent lanes and express
+  starts by speed, 10G first, tx records, `TX_OVERRUN` counted from the end
+  of a frame's last fragment, and a count of records written per lane, with the
   outcome of the last eight, so that copies sent before a tx reset count as
   transmitted and late ones as dropped.
 - Host port with metadata headers both ways, port-mask injection and
@@ -69,9 +71,12 @@ level interrupt.
   Set-And-Hold-MAC and Set-And-Release-MAC. Run tables built with each list
   give the time to every class's next close and to the next hold for any
   list. Length-aware admission with the path bound of each lane, preemptable
-  copies admitted against the next hold, latest start checked by MAC tx with
-  late copies returned in order, and too-long drops against each class's
-  longest usable window.
+  copies admitted against the next hold, and too-long drops against each
+  class's longest usable window, never while a new list's table is built.
+  Every copy of a gated port carries a latest start and the gate change
+  generation of its port, MAC tx returns a copy that is late, of another
+  step epoch or of an earlier configuration, and returned copies wait per
+  class, so a late copy never holds back another class.
 - Per-stream filtering and policing (IEEE 802.1Qci): maximum SDU filters with
   blocking, stream gates with their own lists and internal priority, and
   color-aware two-rate three-color meters. Yellow frames carry DEI and use no
@@ -99,16 +104,35 @@ in `doc/known_issues.rst`.
 
 ## Build and test
 
-The test command is `make ci`. It runs `lint`, `test`, `test-points` (the
-test plan's cover points in the logs of `test`), `elab`, `formal`, `mutants`
-and `perf-short`, and `.ci/run` installs what these need and calls it with one
-job per core. `.ci/run` ends with a line `N passed, N failed` that counts
-every test run of `test` and `perf-short`. A run listed in
-`dv/known_failures.txt` fails without failing CI, so it is reported on a line
-of its own and not counted as failed. Any other failure fails CI. `coverage` is not in `make ci` yet, because its top-level
-runs stop at their start under Verilator and its whole run needs about two
-CPU-hours. `.ci/run` took 37 minutes on 8 cores, against the half hour
-aimed at (`doc/known_issues.rst`).
+The test command is `make ci`. It runs `lint`, `coverage`, `test`,
+`test-points` (the test plan's cover points in the logs of `test`), `elab`,
+`formal`, `mutants` and `perf-short`, and `.ci/run` installs what these need
+and calls it with one job per core. `.ci/run` ends with a line `N passed, N
+failed` that counts every test run of `test`, `perf-short` and `coverage`. A
+run listed in `dv/known_failures.txt` fails without failing CI, so it is
+reported on a line of its own and not counted as failed. Any other failure
+fails CI.
+
+CI runs each test on the seeds of its `SEEDS_<test>`: every top-level test
+and the longer unit tests on one seed, the other unit tests on two to four.
+`make regress` runs what CI leaves out for its time: the further seeds
+(`REGRESS_SEEDS_<test>`), the full-size perf runs, the longer coverage runs
+(`coverage-full`) and any proof too long for CI (`FORMAL_REGRESS_RUNS`, empty
+today). A release passes both. `make regress` has not had a complete run on
+this tree.
+
+The last `.ci/run` of this tree, on 8 cores with an empty HOME, stopped
+after 29 minutes and 202 CPU-minutes when the proof of M61 failed to
+elaborate. By then every test, coverage and mutant run had finished, and 3
+of the 17 proofs; the others take about 20 CPU-minutes more, so a whole run
+needs about 220 CPU-minutes, against the 180 aimed at and 30 minutes on 8
+cores. That run also found seven store bench runs failing, now listed, and
+M61 is now a listed surviving mutant, so the whole run has not passed yet. A run pinned to two cores (`taskset -c 0,1`) on an
+earlier commit of this tree was stopped after 50 minutes, when it had
+finished lint, the mutants and most of coverage but only 2 of its 194 test
+runs, so the time on 2 cores was not measured. At those CPU-minutes we expect
+about two hours there, past the 100 minutes aimed at and the 120 minutes
+that a CI run is given (`doc/known_issues.rst`).
 
 The top-level tests of the cell switch share one testbench top,
 `dv/top/tb_top.sv`, which runs the test named by `+TEST=<name>`. Each test is
@@ -129,27 +153,30 @@ runs check zero loss and every assertion, but their figures are not results.
 
 | Target | What it runs |
 |---|---|
-| `make ci` | `lint`, `test`, `test-points`, `elab`, `formal`, `mutants` and `perf-short` |
+| `make ci` | `lint`, `coverage`, `test`, `test-points`, `elab`, `formal`, `mutants` and `perf-short` |
+| `make regress` | the further seeds, `perf`, `coverage-full` and the long proofs (not in CI) |
 | `make lint` | Verilator `-Wall` and slang on both variants, and the register header check |
-| `make test` | every unit and top-level test on its fixed seeds, from a random register state |
-| `make test-<name>`, `make build-<name>` | one test on its seeds, or its compile alone |
+| `make test` | every unit and top-level test on its CI seeds, from a random register state |
+| `make test-<name>`, `make build-<name>` | one test on its CI seeds, or its compile alone |
 | `make perf` | the full-size line-rate and express-latency runs (`tb_perf_*`, not in CI) |
 | `make perf-short` | the same runs with fewer frames |
-| `make vtest-<name>` | one test on its seeds under Verilator |
+| `make vtest-<name>` | one test on its seeds under Verilator, from random values |
 | `make elab` | synthesis elaboration of both variants with no latch, loop, undriven or multiply driven net |
 | `make formal` | SymbiYosys proofs of the FIFOs, the buffer manager, the egress queue manager and sequence recovery at small sizes, and the equivalence proofs of the mutants (`doc/formal.rst`) |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy |
-| `make coverage` | line and branch coverage of the RTL under Verilator over the top-level tests of each variant, each to reach 90%, and the test plan's cover points in the same runs (not in CI) |
+| `make coverage` | line and branch coverage of the RTL under Verilator, from random values, over one harness run of each variant and ten unit benches, and the test plan's cover points |
+| `make coverage-full` | the same over more top-level tests and unit benches (in `regress`) |
 | `make model` | the Murphi models (not in CI) |
 | `make synth` | synthesis and timing of both variants at 360 MHz (not in CI) |
 
 ## Measured results
 
 The figures below were measured by the make target named in each row. The
-targets are those of the requirements. The `perf` and `synth` rows were
-measured before the last changes to the gate engines, the scheduler, the
-statistics input and the MAC, and have not been rerun since. The other rows
-come from `make test` runs of this tree.
+targets are those of the requirements. The `perf` and `synth` rows come from
+runs before this tree's changes to the read and write slots, commit, the
+scheduler and the tx tracker, except where a row says otherwise, and the
+full-size `perf` runs have not been repeated since. The `test` and
+`perf-short` rows come from the CI run of this tree.
 
 | Result | Measured | Target | Make target (test) |
 |---|---|---|---|
@@ -157,11 +184,12 @@ come from `make test` runs of this tree.
 | The same with 1,518-byte frames | 0 of 56,000 | zero loss | `perf` (`tb_perf_linerate_1518`) |
 | The same with mixed frame sizes | 0 of 56,000 | zero loss | `perf` (`tb_perf_linerate_mixed`) |
 | Loss with every feature on (gates switching on every port, MAC merge active, a quarter of the streams replicated or recovered), 64-byte, 1,518-byte and mixed frames, same frame counts | 0 of 56,000 in each | zero loss | `perf` (`tb_perf_tsn_64`, `tb_perf_tsn_1518`, `tb_perf_tsn_mixed`) |
-| Express latency with every feature on, last ingress byte to egress SFD | 1G: 1,024 ns, 960 ns, 944 ns; 10G: 346 ns, 552 ns, 331 ns (64-byte, 1,518-byte, mixed runs) | 2 us, 500 ns | `perf` (`tb_perf_tsn_*`), missed at 10G in the 1,518-byte run |
-| Express latency, last ingress byte to egress SFD, preemptable load on the same port | 285 ns at 10G, 823 ns at 1G | 500 ns, 2 us | `perf` (`tb_perf_latency`) |
-| Express latency, flood bursts ahead | 277 ns at 10G, 913 ns at 1G | 500 ns, 2 us | `test` (`tb_top_express`) |
+| Express latency with every feature on, last ingress byte to egress SFD | 1G: 1,024 ns, 960 ns, 944 ns; 10G: 346 ns, 552 ns, 331 ns (64-byte, 1,518-byte, mixed runs), before the read slots were ranked by speed | 2 us, 500 ns | `perf` (`tb_perf_tsn_*`), missed at 10G in the 1,518-byte run, not repeated |
+| Express latency with an express stream into every egress port at once against preemptable load at line rate, 200 cycles | 1,117.5 ns at 1G, 391.5 ns at 10G, 0 lost, measured on the express latency changes before the scheduler changes joined them | 2 us, 500 ns | `perf` (`tb_perf_cyclic`) |
+| Express latency, last ingress byte to egress SFD, preemptable load on the same port | 260.9 ns at 10G, 855.2 ns at 1G (worst of the mixed and the line-rate preemptable load) | 500 ns, 2 us | `perf-short` (`tb_perf_latency`, which runs at full size there) |
+| Express latency, flood bursts ahead | 207.2 ns at 10G, 937.0 ns at 1G | 500 ns, 2 us | `test` (`tb_top_express`) |
 | Gate changes against the model of the gate timeline | 0 core cycles of error | one core cycle | `test` (`tb_sched_run`, `tb_gate_engine`) |
-| Closed class starting a frame, over 1,000 gate cycles with a mid-run change | none in these runs; `tb_sched` seeds 1 and 4 start a copy after its close that an offset step brought near (known issue) | none | `test` (`tb_top_gates`, `tb_sched_run`, `tb_sched`), missed after steps |
+| Closed class starting a frame, over 1,000 gate cycles with a mid-run change, and with steps, configuration changes and windows past 2^24 ns | none | none | `test` (`tb_top_gates`, `tb_top_gate_long_window`, `tb_sched_run`, `tb_sched`, `tb_sched_closing`) |
 | Worst timestamp error against the model's wire time | 4.8 ns on GMII, 5.2 ns on XGMII (ingress), 5.1 ns on both (egress) | one line period (8 ns, 6.4 ns) | `test` (`tb_top_trap`, `tb_top_tsfifo`) |
 | Latency statistics against the model | exact, also across offset steps | exact | `test` (`tb_top_ptp_step`, every top-level test) |
 | Per-stream invariant, frames times copies against copies sent plus drops | exact in every top-level test, buffer exhaustion with replicated copies included | exact | `test` (`tb_top_exhaust`, `tb_top_exhaust_frer`, every top-level test) |
@@ -169,16 +197,17 @@ come from `make test` runs of this tree.
 | Core clock, worst setup slack at the slow corner | +13 ps cell switch (before the last meter change, `doc/timing.rst`); -220 ps drive bridge (56 endpoints, in the flow meter and the gate timelines) | no negative slack | `synth`, met for the cell switch, missed for the drive bridge |
 | Line clocks, worst setup slack | +849 ps or more | no negative slack | `synth` |
 | Size of the cell switch, drive bridge | 3,714,331 cells and 719 RAM macros, 970,563 cells and 153 RAM macros | | `synth` |
-| Line and branch coverage of the RTL over the top-level tests of each variant (each arm of if, case and ?: is a branch) | not measured for the cell switch, whose runs stop at their start under Verilator; drive bridge 74.6% and 65.5% from `tb_bridge_ring` alone | 90% each | `coverage`, missed |
+| Line and branch coverage of the RTL (each arm of if, case and ?: is a branch), over `tb_top_smoke` or `tb_bridge_regs` and ten unit benches | cell switch 87.5% and 81.9%, drive bridge 89.0% and 81.0% | 90% each | `coverage`, missed |
+| `.ci/run` | about 220 CPU-minutes (202 in a run stopped after 29 min on 8 cores); 2 cores not measured | 100 min on 2 cores, 30 min on 8, 180 CPU-minutes | `ci`, missed |
 
 The `tb_perf_linerate_*` runs have gates, preemption and replication off,
-and the `tb_perf_tsn_*` runs have them on. Of the 75 mutants of
-`dv/mutants/mutants.tsv` (`make mutants`), 68 are killed by their tests,
-four are proved equivalent with eqy (`dv/mutants/equivalent/`, run in
-`make formal`), two are waived with their reasons in
-`dv/mutants/waivers.tsv`, and one (M61) survives with neither a test nor a
-proof. It is listed as a known issue, so the mutant requirement is not met
-for it.
+and the `tb_perf_tsn_*` runs have them on. Of the 77 mutants of
+`dv/mutants/mutants.tsv` (`make mutants`, deliberate test bugs applied to a
+copy), 71 are killed by their tests, four are proved equivalent with eqy (M33, M62,
+M84 and M90), one, M17, is waived with its reason in
+`dv/mutants/waivers.tsv`, and M61 survives as a listed known issue, because
+its proof was written before the tx tracker's split and no longer
+elaborates.
 
 ## Known issues
 
