@@ -127,7 +127,9 @@ elaborate. By then every test, coverage and mutant run had finished, and 3
 of the 17 proofs; the others take about 20 CPU-minutes more, so a whole run
 needs about 220 CPU-minutes, against the 180 aimed at and 30 minutes on 8
 cores. That run also found seven store bench runs failing, now listed, and
-M61 is now a listed surviving mutant, so the whole run has not passed yet. A run pinned to two cores (`taskset -c 0,1`) on an
+M61 is now a listed surviving mutant, so the whole run has not passed yet.
+A separate `make -j8 formal` of the final tree passed, with 14 runs and 4
+equivalence proofs. A run pinned to two cores (`taskset -c 0,1`) on an
 earlier commit of this tree was stopped after 50 minutes, when it had
 finished lint, the mutants and most of coverage but only 2 of its 194 test
 runs, so the time on 2 cores was not measured. At those CPU-minutes we expect
