@@ -10,7 +10,10 @@ EQC ?= eqcheck
 # Every register of the DUT module starts from a random state drawn from SEED.
 # The simulator keeps no compiled design between runs (its --cache is not used
 # by sim), but a whole-switch compile takes about 3 s of a run of minutes.
-sim_run = $(SIM) sim -F $(1) --top $(2) --seed $(3) \
+# Make runs one simulation a core, so each run keeps to one thread: the
+# simulator's own threads would only add CPU time on a loaded machine.
+SIM_THREADS ?= 1
+sim_run = $(SIM) sim --threads $(SIM_THREADS) --build-threads $(SIM_THREADS) -F $(1) --top $(2) --seed $(3) \
   $(if $(5),--two-state=random:$(3) --two-state-module $(5)) $(6) > $(4) 2>&1
 
 # $(call sim_lint,FILELIST,TOP)
