@@ -65,7 +65,7 @@ Crossing wrappers
      - Carries
      - Latency
    * - ``mtn_async_fifo``
-     - frame words and events
+     - frame words and events (rx lane words through ``mtn_rx_crossing``)
      - a written word can be read after two to three read clocks
    * - ``mtn_bundle_sync``
      - multi-bit values (time snapshots, configuration)
@@ -151,6 +151,95 @@ service (``wr_ready_o`` and ``rd_valid_o`` low).
 A user that must account for lost words (for example credits for a transmit
 FIFO) treats every word it wrote and did not see consumed before
 ``wr_active_o`` fell as lost, and restarts its count at ``wr_flush_o``.
+
+Receive lane crossing
+---------------------
+
+``mtn_rx_crossing`` carries the two rx lanes of a port (express and
+preemptable) into the core. Its ports toward the MAC and toward the core are
+lane words, as in the MAC notes. Inside, the words do not keep their side
+field. Each lane crosses through two crossing FIFOs:
+
+* a data FIFO of ``sof``, ``eof``, ``last_bytes`` and the 128 data bits,
+* a sideband FIFO that takes the side field of the first word (timestamp)
+  and of the last word (length and status), so two entries per frame.
+
+In the core domain both lanes of a port share one 1R1W RAM behind
+``mtn_ram_1r1w``, with a fixed half per lane. A lane's sideband entries are
+written into its half ahead of the word that carries them, and the core side
+puts each back into the side field of its word. Every other word leaves the
+crossing with a zero side field. A small output buffer per lane sits behind
+the RAM.
+
+.. list-table:: Receive crossing sizes
+   :header-rows: 1
+
+   * - Part
+     - 1 Gb/s port
+     - 10 Gb/s port
+   * - data FIFO per lane (``CROSS_DEPTH``)
+     - 4 words of 134 bits
+     - 8 words of 134 bits
+   * - sideband FIFO per lane
+     - 4 entries of 64 bits
+     - 8 entries of 64 bits
+   * - core-side RAM per port (``RAM_DEPTH``)
+     - 64 entries of 135 bits, 32 per lane
+     - same
+   * - output buffer per lane
+     - 2 entries
+     - 2 entries
+
+The MAC sees the lowest free space of the data FIFO and the sideband FIFO
+of a lane. The core side moves entries from both FIFOs into the RAM while
+the lane's half has room, so the space that the MAC sees drops only when the
+half is full or the core has not yet seen the latest words. A lane's frame
+takes two RAM entries more than its words, so the 32 entries of a lane hold
+five 64-byte frames and a word of the sixth, or 31 words of a long frame.
+
+The RAM takes one write and one read a cycle. The express lane has priority
+for both, and the preemptable lane takes the cycles that the express lane
+leaves. An express lane moves at most one word every 4.6 core cycles on
+average, so the preemptable lane is never held for long.
+
+Latency
+~~~~~~~
+
+A word is shown on ``rx_valid_o`` 3 core cycles after the data FIFO shows
+it to the core side, and the first and last words of a frame take 4, because
+their sideband entry goes first. On the express lane these figures are
+exact while the core takes the words. A preemptable word can wait one more
+cycle for each of the write and the read. With the crossing FIFO's own 2 to
+3 core clocks, the last word of an express frame reaches the core at most 7
+core cycles after it enters the crossing.
+
+Resets
+~~~~~~
+
+* Core reset: the RAM pointers, the output buffers and the sideband state
+  are cleared, and both crossing FIFOs of each lane flush through their own
+  handshake. Every word in the crossing is lost. ``rx_valid_o`` is low
+  during the reset. The MAC takes no frame until the FIFOs of both lanes are
+  back in service, as in the MAC notes.
+* Rx reset: each lane goes back to its last frame boundary. When the data
+  FIFO of a lane has flushed (``rd_flush_o``), the RAM entries of the frame
+  that was being received are removed from the lane's half. Complete frames
+  ahead of that frame stay.
+* If no word of the cut frame had been read from the RAM, the frame is
+  removed whole. It is the frame on the wire, which is not counted. The lane
+  finishes the frame that it is delivering, if any, and then waits.
+* If words of the cut frame had been read from the RAM, the lane delivers
+  the words already read and then waits, because the core holds part of the
+  frame.
+* When both lanes of the port wait, ``rx_flush_o`` pulses once and both
+  lanes go on, at a frame boundary. The store drops its partial frame and
+  the frames in its staging on that pulse and counts each as a port-reset
+  drop. Every other complete frame in the crossing reaches the core.
+* ``rx_flush_o`` also pulses once after every core reset, once the FIFOs
+  are back in service.
+* A reset of either side in the middle of a sideband and word pair leaves no
+  sideband entry in the RAM without its word, because the entry belongs to
+  the frame that the reset cuts.
 
 Storage wrappers
 ----------------

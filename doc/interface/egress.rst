@@ -616,9 +616,9 @@ Each term is specified in the section named.
      - 10 Gb/s
      - 1 Gb/s
      - Section
-   * - MAC rx and the rx crossing, 7 line cycles and 3 core cycles
-     - 53.1 ns
-     - 64.3 ns
+   * - MAC rx and the rx crossing, 7 line cycles and 7 core cycles
+     - 64.2 ns
+     - 75.4 ns
      - MAC, crossing wrappers
    * - write slot of the last cell
      - 33.3 ns
@@ -653,15 +653,15 @@ Each term is specified in the section named.
      - 56 ns
      - MAC
    * - sum
-     - 480 ns
-     - 2,446 ns
+     - 491 ns
+     - 2,457 ns
      -
    * - target
      - 500 ns
      - 2,000 ns
      -
 
-At 10 Gb/s the sum leaves 20 ns below the target. At 1 Gb/s the bounds
+At 10 Gb/s the sum leaves 9 ns below the target. At 1 Gb/s the bounds
 leave no room: the preemptable tail alone takes 59% of the target, and the
 read wait of a 1 Gb/s express start behind every 10 Gb/s lane and every
 other 1 Gb/s lane takes 711 ns. The measured figures are in the test plan.

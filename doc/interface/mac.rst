@@ -9,9 +9,9 @@ core domain. The parameter ``XGMII`` selects a 1 Gb/s GMII port (8 bits at
 the packing, PAUSE, tag edit and counter logic and differ only in the
 decoder and framer at the pins.
 
-Frames cross into the core through the two rx lane FIFOs and come back
-through the two tx lane FIFOs, all of them crossing FIFOs with the flush
-handshake described in the clocking notes. Frames are stored without FCS. The
+Frames cross into the core through the receive lane crossing and come back
+through the two tx lane FIFOs, all of them built on crossing FIFOs with the
+flush handshake described in the clocking notes. Frames are stored without FCS. The
 MAC checks the FCS on receive and computes a new one on transmit, because the
 transmit side edits tags.
 
@@ -30,9 +30,9 @@ Ports
    * - ``XGMII``
      -
      - 0 for GMII, 1 for 64-bit XGMII
-   * - ``RX_FIFO_DEPTH``, ``TX_FIFO_DEPTH``
+   * - ``TX_FIFO_DEPTH``
      -
-     - words per rx lane FIFO (16) and per tx lane FIFO (32)
+     - words per tx lane FIFO (32)
    * - ``clk_i``, ``rst_ni``
      - core
      - core clock and its synchronized reset
@@ -151,7 +151,8 @@ frame under 64 bytes is never written. After that, word n is written once
 the last data word. The last data word is written when the frame ends, with
 the end status.
 
-Room in the lane FIFO is checked per word:
+Room in the lane is the free space of the lane's crossing FIFOs (see
+Receive lane crossing in the clocking notes). It is checked per word:
 
 - A frame starts only when the FIFO has at least two free words. Otherwise
   the whole frame is dropped and counted as a lane overflow.
@@ -162,7 +163,7 @@ Room in the lane FIFO is checked per word:
   number of bytes written.
 
 A frame is written only if the core was ready (``core_ready_i``, synchronized
-to the rx clock), the rx lane FIFO was in service and the rx replica had its
+to the rx clock), the rx lane crossing was in service and the rx replica had its
 first snapshot when its SFD arrived. Other frames are dropped whole and
 counted as not-ready drops, and the MAC takes the next frame that starts.
 
@@ -763,13 +764,15 @@ the pins, so that the pipeline behind the pins adds nothing.
 
 - Receive: the time of the rx clock edge that samples, at the pins, the first
   byte after the SFD or after the SMD-S of a preemptable frame's first
-  fragment (GMII), or the column holding it (XGMII). For an XGMII
-  frame that starts on lane 4 that byte sits in lane 4, 3.2 ns after the
-  column edge.
+  fragment (GMII), or the column holding it (XGMII). For an XGMII frame that
+  starts on lane 4 that byte sits in lane 4, so the stamp is the column
+  edge's time plus 3.2 ns, the wire time of lane 4. The fraction of the
+  replica time takes part in that sum before it is dropped.
 - Transmit: the time of the tx clock edge that launches the first byte after
   the SFD, or after the SMD-S of a preemptable frame's first fragment (GMII),
-  or the column holding it (XGMII) onto the pins. The lane 4 case is the same
-  as on receive.
+  or the column holding it (XGMII) onto the pins. A copy that starts on lane
+  4 is stamped with the column edge, 3.2 ns before the wire time of its
+  first byte.
 
 With a replica within one line period of the master, every stamp is within
 one line period of the wire time of that byte. A frame that starts before the
@@ -998,9 +1001,11 @@ Resets
 - The count of records written is cleared by a core reset, and
   ``tx_written_o`` reads zero at the flush that ends it. The records lost
   with the core side belong to copies that the core has forgotten.
-- rx reset: the frame on the wire is lost and not counted. The rx lane FIFOs
-  flush, and ``rx_flush_o`` pulses once in the core domain when the flush
-  ends, so that the core drops the partial frame. On GMII the rest of the
+- rx reset: the frame on the wire is lost and not counted. The receive lane
+  crossing goes back to the last frame boundary of each lane, and
+  ``rx_flush_o`` pulses once in the core domain when it has, so that the
+  core drops the partial frame (see Receive lane crossing in the clocking
+  notes). On GMII the rest of the
   interrupted frame counts as one alignment error. The settings return to
   their reset values until the next transfer from the core domain. An open
   MAC merge assembly is dropped and not counted, and the continuation
