@@ -184,4 +184,21 @@ package mtn_mac_pkg;
   localparam int unsigned PREAMBLE_BYTES = 7;
   localparam int unsigned MIN_GAP_BYTES = 12;
 
+  // RX LANE CROSSING
+  // Lane word without its side field, as it crosses the rx clock boundary
+  typedef struct packed {
+    logic                       sof;
+    logic                       eof;
+    logic [3:0]                 last_bytes;
+    logic [mtn_pkg::WORD_W-1:0] data;
+  } rx_cross_word_t;
+
+  localparam int unsigned RX_SIDE_W = 64;  // side field of a lane word
+
+  // Entry of the core-side RAM: a word, or the side field of the word after it
+  typedef struct packed {
+    logic           side;  // data[RX_SIDE_W-1:0] holds a side field
+    rx_cross_word_t word;
+  } rx_ram_entry_t;
+
 endpackage

@@ -7,7 +7,7 @@ module mtn_port
   import mtn_mac_pkg::*;
 #(
     parameter bit XGMII = 1'b0,
-    parameter int unsigned RX_FIFO_DEPTH = 16,
+    parameter int unsigned RX_FIFO_DEPTH = XGMII ? 8 : 4,
     parameter int unsigned TX_FIFO_DEPTH = 32,
     localparam int unsigned TX_WRITTEN_W = 4,
     localparam int unsigned TX_SENT_DEPTH = 8
@@ -312,54 +312,32 @@ module mtn_port
     rx_events[RX_EV_SYMBOL] = rx_frame_events[RX_EV_SYMBOL] || symbol_error;
   end
 
-  // RX LANE FIFOS
-  logic rx_express_flush;
-  logic rx_preempt_flush;
+  // RX LANE CROSSING
+  logic [1:0][RX_SPACE_W-1:0] rx_cross_space;
+  logic [1:0]                 rx_cross_ready;
+  logic [1:0]                 rx_cross_active;
 
-  mtn_async_fifo #(
-      .WIDTH($bits(lane_word_t)),
-      .DEPTH(RX_FIFO_DEPTH)
-  ) u_rx_express (
-      .wr_clk_i   (rx_clk_i),
-      .wr_rst_ni  (rx_rst_ni),
-      .wr_valid_i (rx_lane_valid),
-      .wr_data_i  (rx_lane_word),
-      .wr_ready_o (rx_lane_ready),
-      .wr_space_o (rx_lane_space),
-      .wr_active_o(rx_lane_active),
-      .wr_flush_o (),
-      .rd_clk_i   (clk_i),
-      .rd_rst_ni  (rst_ni),
-      .rd_valid_o (rx_valid_o[0]),
-      .rd_data_o  (rx_word_o[0]),
-      .rd_ready_i (rx_ready_i[0]),
-      .rd_active_o(),
-      .rd_flush_o (rx_express_flush)
+  mtn_rx_crossing #(
+      .CROSS_DEPTH(RX_FIFO_DEPTH)
+  ) u_rx_crossing (
+      .rx_clk_i     (rx_clk_i),
+      .rx_rst_ni    (rx_rst_ni),
+      .lane_valid_i ({rx_preempt_valid, rx_lane_valid}),
+      .lane_word_i  ({rx_preempt_word, rx_lane_word}),
+      .lane_ready_o (rx_cross_ready),
+      .lane_space_o (rx_cross_space),
+      .lane_active_o(rx_cross_active),
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .rx_valid_o   (rx_valid_o),
+      .rx_word_o    (rx_word_o),
+      .rx_ready_i   (rx_ready_i),
+      .rx_flush_o   (rx_flush_o)
   );
 
-  mtn_async_fifo #(
-      .WIDTH($bits(lane_word_t)),
-      .DEPTH(RX_FIFO_DEPTH)
-  ) u_rx_preempt (
-      .wr_clk_i   (rx_clk_i),
-      .wr_rst_ni  (rx_rst_ni),
-      .wr_valid_i (rx_preempt_valid),
-      .wr_data_i  (rx_preempt_word),
-      .wr_ready_o (rx_preempt_ready),
-      .wr_space_o (rx_preempt_space),
-      .wr_active_o(rx_preempt_active),
-      .wr_flush_o (),
-      .rd_clk_i   (clk_i),
-      .rd_rst_ni  (rst_ni),
-      .rd_valid_o (rx_valid_o[1]),
-      .rd_data_o  (rx_word_o[1]),
-      .rd_ready_i (rx_ready_i[1]),
-      .rd_active_o(),
-      .rd_flush_o (rx_preempt_flush)
-  );
-
-  // Both lanes flush together
-  assign rx_flush_o = rx_express_flush;
+  assign {rx_preempt_ready, rx_lane_ready}   = rx_cross_ready;
+  assign {rx_preempt_space, rx_lane_space}   = rx_cross_space;
+  assign {rx_preempt_active, rx_lane_active} = rx_cross_active;
 
   // RECEIVED PAUSE TO THE TRANSMIT SIDE
   logic        pause_pending_q;
@@ -630,15 +608,15 @@ module mtn_port
     return binary;
   endfunction
 
-  logic                             written_rst_n;
-  logic                             record_push;
-  logic [1:0][TX_WRITTEN_W-1:0]     written_gray_q;
-  logic [1:0][TX_WRITTEN_W-1:0]     core_written_gray;
-  logic [1:0][TX_WRITTEN_W-1:0]     core_written;
-  logic [1:0][TX_WRITTEN_W-1:0]     written_base_q;  // count at the last flush
-  logic [1:0]                       written_known_q;
-  logic [1:0][TX_SENT_DEPTH-1:0]    sent_ring_q;  // sent bit per record, at count mod 8
-  logic [1:0][TX_SENT_DEPTH-1:0]    core_sent_ring;
+  logic                          written_rst_n;
+  logic                          record_push;
+  logic [1:0][ TX_WRITTEN_W-1:0] written_gray_q;
+  logic [1:0][ TX_WRITTEN_W-1:0] core_written_gray;
+  logic [1:0][ TX_WRITTEN_W-1:0] core_written;
+  logic [1:0][ TX_WRITTEN_W-1:0] written_base_q;  // count at the last flush
+  logic [1:0]                    written_known_q;
+  logic [1:0][TX_SENT_DEPTH-1:0] sent_ring_q;  // sent bit per record, at count mod 8
+  logic [1:0][TX_SENT_DEPTH-1:0] core_sent_ring;
 
   mtn_reset_sync u_written_reset (
       .clk_i (tx_clk_i),
@@ -706,8 +684,7 @@ module mtn_port
       for (int lane = 0; lane < 2; lane++) begin
         for (int k = 0; k < TX_SENT_DEPTH; k++) begin
           logic [$clog2(TX_SENT_DEPTH)-1:0] slot;
-          slot = core_written[lane][$clog2(TX_SENT_DEPTH)-1:0] - 1'b1 -
-              ($clog2(TX_SENT_DEPTH))'(k);
+          slot = core_written[lane][$clog2(TX_SENT_DEPTH)-1:0] - 1'b1 - ($clog2(TX_SENT_DEPTH))'(k);
           tx_sent_o[lane][k] <= core_sent_ring[lane][slot];
         end
       end
@@ -805,7 +782,6 @@ module mtn_port
 
   // verilator lint_on PINCONNECTEMPTY
 
-  `MTN_ASSERT(RxFlushTogether, rx_express_flush == rx_preempt_flush, clk_i, rst_ni)
   `MTN_ASSERT(TxFlushTogether, tx_write_flush[0] == tx_write_flush[1], clk_i, rst_ni)
   `MTN_ASSERT(WrittenStillAtFlush, tx_flush_o |-> $stable(core_written), clk_i, rst_ni)
   `MTN_ASSERT(SentStillAtFlush, tx_flush_o |-> $stable(core_sent_ring), clk_i, rst_ni)
