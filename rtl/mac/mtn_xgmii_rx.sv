@@ -291,7 +291,32 @@ module mtn_xgmii_rx (
     end
   end
 
-  assign start_ts_o  = mtn_pkg::ts_of(time_i);
+  // LANE 4 STAMP
+  // The first byte of a lane 4 start is on the wire half a column after the
+  // column edge, so 3.2 ns is added to the replica time, fraction included.
+  localparam int unsigned FRAC_W = mtn_pkg::FRAC_W;
+  localparam int unsigned NS_W = mtn_pkg::NS_W;
+  localparam logic [FRAC_W:0] LANE4_FRAC = (FRAC_W + 1)'(858_993_459);  // 0.2 ns
+  localparam logic [NS_W:0] LANE4_NS = (NS_W + 1)'(3);
+  localparam logic [NS_W:0] NS_PER_SEC = (NS_W + 1)'(mtn_pkg::NS_PER_SEC);
+
+  logic         [FRAC_W:0] lane4_frac;
+  logic         [  NS_W:0] lane4_ns;
+  mtn_pkg::ts_t            lane4_ts;
+
+  always_comb begin
+    lane4_frac = {1'b0, time_i.frac} + LANE4_FRAC;
+    lane4_ns   = {1'b0, time_i.ns} + LANE4_NS + (NS_W + 1)'(lane4_frac[FRAC_W]);
+    lane4_ts   = mtn_pkg::ts_of(time_i);
+    if (lane4_ns >= NS_PER_SEC) begin
+      lane4_ts.ns  = NS_W'(lane4_ns - NS_PER_SEC);
+      lane4_ts.sec = time_i.sec[15:0] + 1'b1;
+    end else begin
+      lane4_ts.ns = lane4_ns[NS_W-1:0];
+    end
+  end
+
+  assign start_ts_o  = (state_q == SFD_COLUMN) ? lane4_ts : mtn_pkg::ts_of(time_i);
   assign start_smd_o = (state_q == SFD_COLUMN) ? smd_lane4 : smd_q;
   assign end_error_o = error_d;
 
