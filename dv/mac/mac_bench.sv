@@ -215,7 +215,8 @@ module mac_bench #(
             item = rx_symbols.pop_front();
             data[8*lane+:8] = item.value;
             control[lane] = item.control;
-            if (item.mark >= 0) mark_time[item.mark] = $realtime + LINE_PERIOD;
+            // A lane is 0.8 ns of wire time after the one before it
+            if (item.mark >= 0) mark_time[item.mark] = $realtime + LINE_PERIOD + lane * 0.8ns;
           end
         end
       end
@@ -320,6 +321,7 @@ module mac_bench #(
   int unsigned rx_words = 0;  // words of the frame being delivered
   int unsigned rx_word_limit = 128;  // words that the length limit lets through
   int unsigned rx_longest_cut = 0;  // most words of a frame delivered with an error
+  real         rx_stamp_error  [int];  // stamp less wire time, ns, by frame number
 
   always @(posedge clk) begin
     rx_ready[0] <= !rx_hold && (rx_random_ready ? 1'($urandom_range(0, 3) != 0) : 1'b1);
@@ -375,6 +377,8 @@ module mac_bench #(
             end
             if (rx_partial != want.data)
               fail($sformatf("rx data differs, length %0d", want.data.size()));
+            if (mark_time.exists(want.mark))
+              rx_stamp_error[want.mark] = ts_ns(rx_ts) - mark_time[want.mark] / 1ns;
             if (!mark_time.exists(want.mark)) fail("no wire time for a timestamp");
             else if (ts_ns(
                     rx_ts
@@ -1039,6 +1043,31 @@ module mac_bench #(
       end
     end
     wait_rx_drained();
+  endtask
+
+  // The replica's offset from the master is common to frames sent close
+  // together, so lane 4 starts must show the same mean error as lane 0 starts.
+  task automatic scenario_lane4_stamp();
+    int  marks [2][$];
+    real mean  [2];
+    for (int pair = 0; pair < 64; pair++) begin
+      for (int start4 = 0; start4 < 2; start4++) begin
+        marks[start4].push_back(next_mark);
+        send_rx(make_frame(64 + 8 * (pair % 4), 16'h0800), SEND_GOOD, bit'(start4));
+      end
+    end
+    wait_rx_drained();
+    for (int start4 = 0; start4 < 2; start4++) begin
+      mean[start4] = 0.0;
+      foreach (marks[start4][index]) begin
+        if (!rx_stamp_error.exists(marks[start4][index])) fail("lane stamp frame not checked");
+        else mean[start4] += rx_stamp_error[marks[start4][index]] / marks[start4].size();
+      end
+    end
+    $display("%s: mean stamp error %0.2f ns from lane 0, %0.2f ns from lane 4", NAME, mean[0],
+             mean[1]);
+    if (mean[1] - mean[0] > 1.6 || mean[1] - mean[0] < -1.6)
+      fail($sformatf("lane 4 stamps %0.2f ns off lane 0 stamps", mean[1] - mean[0]));
   endtask
 
   task automatic scenario_tx_basic();
@@ -2293,6 +2322,8 @@ module mac_bench #(
     if (XGMII) begin
       $display("%s: start and terminate lanes", NAME);
       scenario_xgmii_lanes();
+      $display("%s: lane 4 stamps", NAME);
+      scenario_lane4_stamp();
     end
     $display("%s: idle errors", NAME);
     scenario_idle_errors();
