@@ -1472,6 +1472,119 @@ module mac_bench #(
     wait_rx_drained();
   endtask
 
+  // RESETS WITH THE WHOLE RX PATH FILLED
+  // Five complete frames of 7 entries each fill the output buffer (3 entries
+  // with the sideband register) and the express half of the core-side RAM
+  // exactly, so the first words of the next frame and its sideband entry wait
+  // in the crossing FIFOs when the reset comes.
+  localparam int unsigned RX_LANE_ENTRIES = 32;
+
+  function automatic int unsigned rx_ram_count();
+    return int'(dut.u_rx_crossing.u_core.wr_ptr_q[0] - dut.u_rx_crossing.u_core.rd_ptr_q[0]);
+  endfunction
+
+  task automatic fill_rx_path(input bit expect_frames);
+    bytes_t data;
+    int mark;
+    int unsigned sizes[5] = '{70, 70, 70, 70, 70};
+    int unsigned cycles;
+    rx_hold = 1;
+    foreach (sizes[index]) begin
+      if (expect_frames) begin
+        send_rx(make_frame(sizes[index], 16'h0800), SEND_GOOD);
+      end else begin
+        queue_frame(with_fcs(make_frame(sizes[index], 16'h0800)), mark);
+        queue_gap(12);
+      end
+    end
+    // No preamble or SFD value inside, so the tail after an rx reset is one
+    // alignment error on GMII and ignored on XGMII
+    data = make_frame(600, 16'h0800);
+    foreach (data[index]) if (data[index] == 8'h55 || data[index] == 8'hD5) data[index] = 8'h00;
+    queue_frame(with_fcs(data), mark);
+    queue_gap(12);
+    cycles = 0;
+    while (!(rx_ram_count() == RX_LANE_ENTRIES && dut.u_rx_crossing.side_valid[0] &&
+             dut.u_rx_crossing.data_valid[0]) && cycles < 20000) begin
+      @(posedge clk);
+      cycles++;
+    end
+    if (cycles == 20000) fail("rx path never held frames in the RAM and the crossing at once");
+  endtask
+
+  task automatic scenario_rx_reset_full();
+    int unsigned flushes;
+    fill_rx_path(1'b1);
+    flushes = 0;
+    fork
+      begin
+        @(posedge rx_clk) rx_rst_n <= 1'b0;
+        repeat (4) @(posedge rx_clk);
+        rx_rst_n <= 1'b1;
+        // First core cycle after the reset: a register access
+        @(posedge clk);
+        reg_expect(16'h004, 32'd1522, "max length in the first cycle after an rx reset");
+        // The complete frames stay in the RAM through the flush handshake,
+        // and the core takes them only then
+        repeat (300) @(posedge clk);
+        if (rx_ram_count() != RX_LANE_ENTRIES)
+          fail($sformatf("%0d RAM entries left after an rx reset, expected %0d", rx_ram_count(),
+                         RX_LANE_ENTRIES));
+        rx_hold = 0;
+      end
+      begin
+        repeat (1000) begin
+          @(posedge clk);
+          if (rx_flush) flushes++;
+        end
+      end
+    join
+    if (flushes != 1) fail($sformatf("%0d rx flush pulses after an rx reset, expected 1", flushes));
+    wait_rx_sent();
+    if (!XGMII) want_rx_align++;
+    repeat (40) @(posedge clk);
+    send_rx(make_frame(200, 16'h0800), SEND_GOOD);
+    send_rx(make_frame(60, 16'h0800), SEND_GOOD);
+    wait_rx_drained();
+    check_counters("after an rx reset with the rx path full");
+  endtask
+
+  task automatic scenario_core_reset_full();
+    int unsigned words_during;
+    fill_rx_path(1'b0);
+    words_during = 0;
+    fork
+      begin
+        @(posedge clk) rst_n <= 1'b0;
+        repeat (10) @(posedge clk);
+        rst_n <= 1'b1;
+      end
+      begin
+        rx_hold = 0;
+        repeat (11) begin
+          @(posedge clk);
+          if (rst_n === 1'b0 && rx_valid !== 2'b00) words_during++;
+        end
+      end
+    join
+    // First cycle after reset: a register access
+    reg_expect(16'h004, 32'd1522, "max length in the first cycle after a core reset");
+    if (words_during != 0) fail($sformatf("rx lane valid in %0d cycles of a core reset",
+                                          words_during));
+    rx_in_frame = 0;
+    wait_rx_sent();
+    if (rx_ram_count() != 0) fail("core-side RAM not empty after a core reset");
+    clear_counts();
+    want_rx_not_ready = 1;
+    repeat (100) @(posedge clk);
+    reg_write(16'h014, SOURCE_MAC[31:0]);
+    reg_write(16'h018, 32'(SOURCE_MAC[47:32]));
+    send_rx(make_frame(300, 16'h0800), SEND_GOOD);
+    send_rx(make_frame(60, 16'h0800), SEND_GOOD);
+    wait_rx_drained();
+    check_counters("after a core reset with the rx path full");
+  endtask
+
   task automatic scenario_tx_reset();
     int unsigned flushes;
     bit went_inactive;
@@ -2353,6 +2466,8 @@ module mac_bench #(
     scenario_not_ready();
     $display("%s: rx reset", NAME);
     scenario_rx_reset();
+    $display("%s: rx reset with the rx path full", NAME);
+    scenario_rx_reset_full();
     $display("%s: tx reset", NAME);
     scenario_tx_reset();
     $display("%s: underrun", NAME);
@@ -2360,6 +2475,8 @@ module mac_bench #(
     check_counters("after resets");
     $display("%s: core reset", NAME);
     scenario_core_reset();
+    $display("%s: core reset with the rx path full", NAME);
+    scenario_core_reset_full();
     $display("%s: core reset in a tx frame", NAME);
     scenario_core_reset_tx();
 
