@@ -1056,6 +1056,9 @@ above. Both run on three seeds from a random register state of
      - every frame delivered with its data and timestamp
    * - XGMII start on lane 4, terminate on every lane from both start lanes
      - every frame delivered
+   * - 64 pairs of XGMII frames, one started on lane 0 and one on lane 4
+     - the mean stamp error (stamp less wire time of the first byte) of the
+       lane 4 frames within 1.6 ns of that of the lane 0 frames
    * - core stalled while six frames arrive
      - each frame delivered whole or counted as overflow, cut frames counted
    * - 40 minimum frames, 40 of 60 to 75 bytes and 12 of 60 to 1,518 bytes
@@ -1077,6 +1080,14 @@ above. Both run on three seeds from a random register state of
        an underrun
      - drops counted, one flush pulse, no record for lost copies, traffic
        resumes, register access in the first cycle after core reset
+   * - core stalled until five complete frames fill the express half of the
+       core-side RAM and the first words of a sixth frame and its sideband
+       entry wait in the crossing FIFOs, then an rx reset, and again with a
+       core reset
+     - rx reset: the five frames delivered whole after the flush handshake,
+       one flush pulse, the cut frame never delivered. Core reset: no word
+       delivered during the reset, the RAM empty, one not-ready drop. After
+       each, a register access in the first cycle and traffic resumes.
    * - core reset while a 1,500-byte copy is on the wire and another waits,
        then a copy written before the core is ready
      - the cut frame ends with an error, the waiting copy is never sent, no
