@@ -1480,7 +1480,9 @@ module mac_bench #(
   localparam int unsigned RX_LANE_ENTRIES = 32;
 
   function automatic int unsigned rx_ram_count();
-    return int'(dut.u_rx_crossing.u_core.wr_ptr_q[0] - dut.u_rx_crossing.u_core.rd_ptr_q[0]);
+    logic [5:0] count;  // pointers of a 32-entry half
+    count = dut.u_rx_crossing.u_core.wr_ptr_q[0] - dut.u_rx_crossing.u_core.rd_ptr_q[0];
+    return int'(count);
   endfunction
 
   task automatic fill_rx_path(input bit expect_frames);
