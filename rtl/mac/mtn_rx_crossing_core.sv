@@ -123,7 +123,12 @@ module mtn_rx_crossing_core
     end
   end
 
-  assign flush_now = (&pending_q) && (&waiting);
+  // Both lanes see the same resets, so their flushes normally come in one
+  // cycle. The pulse also goes out when a lane is back in service without a
+  // flush of its own, so that a flush seen a cycle apart in silicon cannot
+  // hold the other lane forever.
+  assign flush_now = (|pending_q) && (&(waiting | ~pending_q)) && (&data_active_i) &&
+      !(|data_flush_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
