@@ -234,7 +234,9 @@ Resets
 * When both lanes of the port wait, ``rx_flush_o`` pulses once and both
   lanes go on, at a frame boundary. The store drops its partial frame and
   the frames in its staging on that pulse and counts each as a port-reset
-  drop. Every other complete frame in the crossing reaches the core.
+  drop. Every other complete frame in the crossing reaches the core. A lane
+  that is back in service with no flush of its own does not hold the pulse,
+  so a flush that the two lanes see a cycle apart cannot stop the port.
 * ``rx_flush_o`` also pulses once after every core reset, once the FIFOs
   are back in service.
 * A reset of either side in the middle of a sideband and word pair leaves no
