@@ -184,6 +184,11 @@ mid-traffic and follows every other reset with a second one of either side
 while the handshake is still running. ABC ``pdr`` did not finish the
 unbounded proof in 400 s.
 
+The rx lane crossing uses the FIFO at ``DEPTH`` 4 on 1 Gb/s ports, the size
+of ``bmc_any_reset``, and at 8 on 10 Gb/s ports. The run with resets at any
+time also passed once at ``DEPTH`` 8 and 60 steps (265 s), outside
+``make formal`` to keep its time.
+
 Stale acknowledge after a reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
