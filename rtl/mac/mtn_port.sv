@@ -608,15 +608,15 @@ module mtn_port
     return binary;
   endfunction
 
-  logic                          written_rst_n;
-  logic                          record_push;
-  logic [1:0][ TX_WRITTEN_W-1:0] written_gray_q;
-  logic [1:0][ TX_WRITTEN_W-1:0] core_written_gray;
-  logic [1:0][ TX_WRITTEN_W-1:0] core_written;
-  logic [1:0][ TX_WRITTEN_W-1:0] written_base_q;  // count at the last flush
-  logic [1:0]                    written_known_q;
-  logic [1:0][TX_SENT_DEPTH-1:0] sent_ring_q;  // sent bit per record, at count mod 8
-  logic [1:0][TX_SENT_DEPTH-1:0] core_sent_ring;
+  logic                             written_rst_n;
+  logic                             record_push;
+  logic [1:0][TX_WRITTEN_W-1:0]     written_gray_q;
+  logic [1:0][TX_WRITTEN_W-1:0]     core_written_gray;
+  logic [1:0][TX_WRITTEN_W-1:0]     core_written;
+  logic [1:0][TX_WRITTEN_W-1:0]     written_base_q;  // count at the last flush
+  logic [1:0]                       written_known_q;
+  logic [1:0][TX_SENT_DEPTH-1:0]    sent_ring_q;  // sent bit per record, at count mod 8
+  logic [1:0][TX_SENT_DEPTH-1:0]    core_sent_ring;
 
   mtn_reset_sync u_written_reset (
       .clk_i (tx_clk_i),
@@ -684,7 +684,8 @@ module mtn_port
       for (int lane = 0; lane < 2; lane++) begin
         for (int k = 0; k < TX_SENT_DEPTH; k++) begin
           logic [$clog2(TX_SENT_DEPTH)-1:0] slot;
-          slot = core_written[lane][$clog2(TX_SENT_DEPTH)-1:0] - 1'b1 - ($clog2(TX_SENT_DEPTH))'(k);
+          slot = core_written[lane][$clog2(TX_SENT_DEPTH)-1:0] - 1'b1 -
+              ($clog2(TX_SENT_DEPTH))'(k);
           tx_sent_o[lane][k] <= core_sent_ring[lane][slot];
         end
       end
