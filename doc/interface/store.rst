@@ -156,10 +156,11 @@ Sizing
 
 At full line rate on every port the write slots are busy 46% of the time
 with 64-byte frames, 88% with 65-byte frames (two cells each) and 61% with
-1,518-byte frames. A lane and its port hold at least 33 words between them
-with 64-byte frames (8 staged, 21 in the core-side RAM of the receive
-crossing and 4 in its crossing FIFO, 8 at 10 Gb/s), which is 152 cycles (38
-slots) of a 10 Gb/s lane and ten times that on a 1 Gb/s lane. A preemptable lane is served, round
+1,518-byte frames. With 64-byte frames a 10 Gb/s lane and its port hold at
+least 37 words between them (8 staged, 21 in the core-side RAM of the
+receive crossing and 8 in its crossing FIFOs), which is 169 cycles (42
+slots) of the lane. A 1 Gb/s lane holds 33 words (4 in the crossing FIFOs),
+which last about ten times longer. A preemptable lane is served, round
 robin, in the slots that the express lanes leave.
 
 The wait of an express lane counts from the cycle in which it asks to the
