@@ -152,6 +152,41 @@ A user that must account for lost words (for example credits for a transmit
 FIFO) treats every word it wrote and did not see consumed before
 ``wr_active_o`` fell as lost, and restarts its count at ``wr_flush_o``.
 
+Tx lane path
+------------
+
+Each tx lane of a line port leaves the core through three parts, which
+together take the place of one deep crossing FIFO:
+
+* a core-side FIFO of 32 words per lane, kept for both lanes of the port in
+  one ``mtn_ram_1r1w`` of 64 words of 134 bits (the 128 data bits,
+  ``sof``, ``eof`` and ``last_bytes``),
+* a shallow ``mtn_async_fifo`` per lane of the same 134-bit words, 8 deep
+  on a 10 Gb/s port and 4 deep on a 1 Gb/s port,
+* a sideband ``mtn_async_fifo`` per lane of 8 entries, one ``tx_side_t``
+  (the copy's ``tx_edit_t`` and latest start) per copy.
+
+The core writes a copy's words into the core-side FIFO. A word whose lane
+has nothing in the core-side FIFO and room in its crossing is written
+straight into the crossing, so the first words of a copy on an idle lane
+see the latency of the crossing alone. Otherwise the core-side FIFO passes
+the word on two core cycles after it was written, or later while the
+crossing is full. The two lanes share the RAM's one read a cycle in turn.
+The sideband of a copy is written into its lane's sideband FIFO in the
+cycle in which the copy's second word is written, and MAC tx takes it with
+that word. Eight entries are enough because a lane has at most 8 copies
+pending.
+
+The three parts have one reset handshake. A reset of either side runs the
+flush handshake of all four crossing FIFOs of the port, and the core-side
+FIFO and the capture of the sideband are emptied while any of them is out of
+service. The port is back in service, with its credits reloaded to 32
+words a lane, only once all four are in service again. Until then it takes
+no word from the core. The tx side starts again at the first word of a copy,
+and it gives up a copy that it had started (see Resets in the MAC
+specification), so no copy can take up the words or the sideband of
+another.
+
 Storage wrappers
 ----------------
 

@@ -498,7 +498,8 @@ MAC first and hold the wire.
 
 A lane is urgent when its copy has started (its first cell has been
 requested), it still has cells to read, and its FIFO level is below the
-low-water mark. The level is the FIFO depth (32 words) less the reported
+low-water mark. The level is the lane's depth (32 words, the port's
+core-side FIFO and crossing together) less the reported
 free space, plus the words requested and not yet returned. The mark is 16
 words on a 10 Gb/s port and 12 words on a 1 Gb/s port.
 
@@ -582,7 +583,11 @@ reset values come from the bounds below.
 * Read latency and FIFO write: 4 cycles (11.1 ns).
 * Clock crossing and MAC start: 7 line cycles (44.8 ns at 10 Gb/s, 56 ns at
   1 Gb/s), of which the crossing takes up to 3, the tag editor 3 and the
-  framer 1.
+  framer 1. The first words of a copy on an idle lane are written straight
+  into the crossing, past the port's core-side FIFO, and the copy's
+  sideband crosses beside its second word, so the core-side FIFO adds no
+  term. A word behind others in the core-side FIFO takes 2 more core
+  cycles (5.6 ns), which delays no start.
 
 .. list-table::
    :header-rows: 1

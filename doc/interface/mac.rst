@@ -9,9 +9,11 @@ core domain. The parameter ``XGMII`` selects a 1 Gb/s GMII port (8 bits at
 the packing, PAUSE, tag edit and counter logic and differ only in the
 decoder and framer at the pins.
 
-Frames cross into the core through the two rx lane FIFOs and come back
-through the two tx lane FIFOs, all of them crossing FIFOs with the flush
-handshake described in the clocking notes. Frames are stored without FCS. The
+Frames cross into the core through the two rx lane FIFOs, crossing FIFOs
+with the flush handshake described in the clocking notes. They come back
+through the two tx lanes, each a core-side FIFO in RAM, a shallow crossing
+FIFO and a sideband FIFO with one entry per copy (see Tx lane path in the
+clocking notes). Frames are stored without FCS. The
 MAC checks the FCS on receive and computes a new one on transmit, because the
 transmit side edits tags.
 
@@ -32,7 +34,8 @@ Ports
      - 0 for GMII, 1 for 64-bit XGMII
    * - ``RX_FIFO_DEPTH``, ``TX_FIFO_DEPTH``
      -
-     - words per rx lane FIFO (16) and per tx lane FIFO (32)
+     - words per rx lane FIFO (16) and per tx lane (32), the core-side FIFO
+       and the crossing together
    * - ``clk_i``, ``rst_ni``
      - core
      - core clock and its synchronized reset
@@ -79,13 +82,18 @@ Ports
      - tx lanes, index 0 express, 1 preemptable
    * - ``tx_space_o[1:0]``
      - core
-     - free words in each tx lane FIFO, never more than the truth
+     - free words in each tx lane, the core-side FIFO and the crossing
+       counted together, never more than the truth. Zero while the tx lanes
+       are out of service and while the lane's sideband FIFO is full as seen
+       from the core
    * - ``tx_active_o``
      - core
-     - both tx lane FIFOs are in service
+     - the tx lanes are in service: every crossing FIFO of both lanes is in
+       service and the flush after the last reset has ended
    * - ``tx_flush_o``
      - core
-     - pulse when a tx-side reset has flushed the tx lanes
+     - pulse when a reset of either side has flushed the tx lanes, with
+       ``tx_active_o`` rising in the next cycle
    * - ``txrec_valid_o``, ``txrec_o``, ``txrec_ready_i``
      - core
      - one ``tx_record_t`` per copy, in transmit order
@@ -406,7 +414,9 @@ packet boundary the framer sends the first of these that is ready:
 #. the next fragment of a preemptable frame that was cut,
 #. a new preemptable copy.
 
-The first word of a copy carries its ``tx_edit_t`` in ``side``. The edits are
+The first word of a copy carries its ``tx_edit_t`` in ``side``. The port
+moves it, with the latest start from the second word, into the lane's
+sideband FIFO, and the side of every other word is not kept. The edits are
 applied in the first 32 bytes of the frame.
 
 .. list-table:: Tag edits
@@ -717,7 +727,9 @@ its quanta (bytes 16 and 17, most significant first) restart the transmit
 PAUSE time. From the end of the PAUSE frame plus up to ten line cycles for
 the crossing to the tx domain, no copy starts for quanta x 512 bit times (512 ns on
 GMII, 51.2 ns on XGMII). A frame already started is finished, and PAUSE
-frames of our own still go out. Quanta 0 ends the time at once.
+frames of our own still go out. The framer checks the PAUSE time when it
+starts a copy, so this holds for a copy whose first words the tag editor
+already holds. Quanta 0 ends the time at once.
 
 With ``CONTROL.PAUSE_TX`` set, the core domain compares ``buffer_use_i`` with
 the two thresholds. The port becomes congested when ``buffer_use_i`` reaches
@@ -990,7 +1002,8 @@ Resets
   terminate) and counts in ``TX_UNDERRUNS``. A frame already in its padding
   or FCS is finished. No tx record returns for any copy taken before the
   reset, because the core no longer knows it. The MAC sends idle, with no
-  PAUSE frame, until both tx lanes have flushed, the record FIFO is back in
+  PAUSE frame, until both tx lanes (crossing and sideband FIFOs) have
+  flushed, the record FIFO is back in
   service and the core is ready, and then starts with the first word of the
   next copy.
 - Increments gathered in the line domains during a core reset are kept and
@@ -1006,7 +1019,8 @@ Resets
   MAC merge assembly is dropped and not counted, and the continuation
   fragments of its frame that arrive after the reset count as SMD errors.
 - tx reset: the frame on the wire is cut (``tx_en`` falls, or XGMII goes idle)
-  and the copies in the tx lane FIFOs are lost, with no tx record. The tx
+  and the copies in the tx lanes (core-side FIFO, crossing and sideband) are
+  lost, with no tx record. The tx
   record FIFO flushes too, so records not yet taken by the core are lost,
   and the count of records written keeps its value through the reset.
   ``tx_active_o`` is low until the flush ends and ``tx_flush_o`` pulses once
@@ -1064,6 +1078,10 @@ above. Both run on three seeds from a random register state of
    * - PAUSE received with quanta, long PAUSE then XON
      - no start before the PAUSE time, start within 400 ns after it, XON
        releases at once
+   * - PAUSE received 300 ns before the end of a 1,500-byte copy, with the
+       next copy's first words already in the tag editor
+     - the next copy starts no earlier than the PAUSE time less 200 ns, and
+       within 400 ns after it
    * - buffer use crossing the thresholds
      - no PAUSE below XOFF, XOFF content, refresh at half the quanta, XON at
        the XON threshold
