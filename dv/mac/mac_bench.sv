@@ -1345,6 +1345,41 @@ module mac_bench #(
     reg_write(16'h000, 32'h0);
   endtask
 
+  // The PAUSE ends while one copy is on the wire and the first words of the
+  // next copy already sit in the tag editor, which must still hold back.
+  task automatic scenario_pause_editor();
+    realtime pause_end;
+    realtime pause_time;
+    int unsigned quanta;
+    quanta = XGMII ? 400 : 60;
+    pause_time = quanta * 512 * 1ns / (XGMII ? 10 : 1);
+    reg_write(16'h000, 32'h1);
+    repeat (40) @(posedge clk);
+    keep_edit = '0;
+    send_tx(make_frame(1500, 16'h0800), keep_edit);
+    send_tx(make_frame(100, 16'h0800), keep_edit);
+    while (!tx_collecting) @(posedge tx_clk);
+    // The PAUSE frame and its preamble take 72 bytes on the wire. It ends
+    // just past the reaction time before the end of the first copy, by which
+    // time the editor holds the next copy's first two words.
+    #((1512 - 72) * 8 * 1ns / (XGMII ? 10 : 1) - (XGMII ? 80ns : 300ns));
+    send_rx(pause_frame(48'h02_AA_BB_CC_DD_EE, 16'(quanta)), SEND_PAUSE);
+    wait_rx_sent();
+    pause_end = $realtime;
+    if (tx_seen.size() != 0) fail("first copy ended before the PAUSE was received");
+    while (tx_seen.size() < 2) @(posedge tx_clk);
+    if (tx_seen[1].start_time - pause_end < pause_time - 200ns) begin
+      fail($sformatf("copy held in the editor started %0.1f ns after PAUSE, pause time is %0.1f ns",
+                     (tx_seen[1].start_time - pause_end) / 1ns, pause_time / 1ns));
+    end
+    if (tx_seen[1].start_time - pause_end > pause_time + 400ns) begin
+      fail($sformatf("copy held in the editor started only %0.1f ns after PAUSE",
+                     (tx_seen[1].start_time - pause_end) / 1ns));
+    end
+    wait_tx_done();
+    reg_write(16'h000, 32'h0);
+  endtask
+
   task automatic scenario_pause_tx();
     int unsigned quanta;
     realtime first_time;
@@ -2311,6 +2346,8 @@ module mac_bench #(
     check_counters("after tag edits");
     $display("%s: PAUSE received", NAME);
     scenario_pause_rx();
+    $display("%s: PAUSE with the next copy in the editor", NAME);
+    scenario_pause_editor();
     $display("%s: PAUSE sent", NAME);
     scenario_pause_tx();
     check_counters("after pause");
