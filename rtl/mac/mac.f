@@ -14,5 +14,7 @@ mtn_gmii_tx.sv
 mtn_xgmii_tx.sv
 mtn_mac_tx.sv
 mtn_mac_counters.sv
+mtn_tx_lanes.sv
+mtn_tx_records.sv
 mtn_port.sv
 mtn_ts_fifo.sv

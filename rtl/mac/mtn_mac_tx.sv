@@ -31,7 +31,8 @@ module mtn_mac_tx
     output mm_status_t merge_status_o,
     // tx lane FIFOs, index 0 express
     input logic [1:0] lane_valid_i,
-    input lane_word_t [1:0] lane_word_i,
+    input tx_lane_word_t [1:0] lane_word_i,
+    input tx_side_t [1:0] lane_side_i,  // with the second word of a copy
     output logic [1:0] lane_ready_o,
     // tx records
     output logic record_valid_o,
@@ -86,12 +87,12 @@ module mtn_mac_tx
   // PAUSE FRAME WORDS
   logic [1:0]  pause_index_q;
   logic [15:0] pause_quanta_q;
-  lane_word_t  pause_word;
-  tx_edit_t    pause_edit;
+  tx_lane_word_t pause_word;
+  tx_side_t      pause_side;
 
   always_comb begin
-    pause_edit            = '0;
-    pause_edit.length     = LEN_W'(MIN_WIRE_BYTES - 4);
+    pause_side            = '0;
+    pause_side.edit.length = LEN_W'(MIN_WIRE_BYTES - 4);
     pause_word            = '0;
     pause_word.sof        = (pause_index_q == 2'd0);
     pause_word.eof        = (pause_index_q == 2'(PAUSE_WORDS - 1));
@@ -104,7 +105,6 @@ module mtn_mac_tx
           wire_order48(config_i.source_mac),
           wire_order48(PAUSE_ADDRESS)
         };
-        pause_word.side = 64'(pause_edit);
       end
       2'd1: pause_word.data = 128'(wire_order16(pause_quanta_q));
       default: ;
@@ -117,7 +117,8 @@ module mtn_mac_tx
   logic       pause_source_q;
   logic       pause_source;
   logic       express_valid;
-  lane_word_t express_word;
+  tx_lane_word_t express_word;
+  tx_side_t   express_side;
   logic       express_editor_ready;
   logic       express_take;
   logic       data_allowed;
@@ -130,9 +131,11 @@ module mtn_mac_tx
     if (pause_source) begin
       express_valid = core_alive_i && (locked_q || pause_request);
       express_word  = pause_word;
+      express_side  = pause_side;
     end else begin
       express_valid = lane_valid_i[0] && core_alive_i && (locked_q || data_allowed);
       express_word  = lane_word_i[0];
+      express_side  = lane_side_i[0];
     end
   end
 
@@ -199,6 +202,7 @@ module mtn_mac_tx
       .flush_i      (!core_alive_i),
       .in_valid_i   (express_valid),
       .in_word_i    (express_word),
+      .in_side_i    (express_side),
       .in_preempt_i (1'b0),
       .in_internal_i(pause_source),
       .in_ready_o   (express_editor_ready),
@@ -215,6 +219,7 @@ module mtn_mac_tx
       .flush_i      (!core_alive_i),
       .in_valid_i   (preempt_valid),
       .in_word_i    (lane_word_i[1]),
+      .in_side_i    (lane_side_i[1]),
       .in_preempt_i (1'b1),
       .in_internal_i(1'b0),
       .in_ready_o   (preempt_editor_ready),

@@ -406,40 +406,35 @@ module mtn_port
       .q_o   ({tx_remote_fault, tx_local_fault})
   );
 
-  // TX LANE FIFOS
-  logic       [1:0] tx_lane_valid;
-  lane_word_t [1:0] tx_lane_word;
-  logic       [1:0] tx_lane_ready;
-  logic       [1:0] tx_write_active;
-  logic       [1:0] tx_write_flush;
-  logic       [1:0] tx_read_active;
-  logic       [1:0] tx_read_flush;
+  // TX LANES
+  logic          [1:0] tx_lane_valid;
+  tx_lane_word_t [1:0] tx_lane_word;
+  tx_side_t      [1:0] tx_lane_side;
+  logic          [1:0] tx_lane_ready;
+  logic          [3:0] tx_read_active;
+  logic          [3:0] tx_read_flush;
 
-  for (genvar lane = 0; lane < 2; lane++) begin : g_tx_lane
-    mtn_async_fifo #(
-        .WIDTH($bits(lane_word_t)),
-        .DEPTH(TX_FIFO_DEPTH)
-    ) u_fifo (
-        .wr_clk_i   (clk_i),
-        .wr_rst_ni  (rst_ni),
-        .wr_valid_i (tx_valid_i[lane]),
-        .wr_data_i  (tx_word_i[lane]),
-        .wr_ready_o (tx_ready_o[lane]),
-        .wr_space_o (tx_space_o[lane]),
-        .wr_active_o(tx_write_active[lane]),
-        .wr_flush_o (tx_write_flush[lane]),
-        .rd_clk_i   (tx_clk_i),
-        .rd_rst_ni  (tx_rst_ni),
-        .rd_valid_o (tx_lane_valid[lane]),
-        .rd_data_o  (tx_lane_word[lane]),
-        .rd_ready_i (tx_lane_ready[lane]),
-        .rd_active_o(tx_read_active[lane]),
-        .rd_flush_o (tx_read_flush[lane])
-    );
-  end
-
-  assign tx_active_o = &tx_write_active;
-  assign tx_flush_o  = tx_write_flush[0];
+  mtn_tx_lanes #(
+      .LANE_DEPTH (TX_FIFO_DEPTH),
+      .CROSS_DEPTH(XGMII ? 8 : 4)
+  ) u_tx_lanes (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .tx_valid_i   (tx_valid_i),
+      .tx_word_i    (tx_word_i),
+      .tx_ready_o   (tx_ready_o),
+      .tx_space_o   (tx_space_o),
+      .tx_active_o  (tx_active_o),
+      .tx_flush_o   (tx_flush_o),
+      .tx_clk_i     (tx_clk_i),
+      .tx_rst_ni    (tx_rst_ni),
+      .lane_valid_o (tx_lane_valid),
+      .lane_word_o  (tx_lane_word),
+      .lane_side_o  (tx_lane_side),
+      .lane_ready_i (tx_lane_ready),
+      .read_active_o(tx_read_active),
+      .read_flush_o (tx_read_flush)
+  );
 
   // MAC MERGE ACROSS DOMAINS
   mm_rx_verify_t tx_merge_verify;
@@ -530,14 +525,15 @@ module mtn_port
   logic                            tx_paused;
   logic                            record_write_active;
   logic                            record_active_q;
-  logic       [               1:0] lane_flushed_q;
+  logic       [               3:0] lane_flushed_q;
   logic                            core_alive;
 
   // CORE SIDE IN SERVICE
   // The record FIFO leaves service within a few tx clocks of a core reset,
   // while the tx lanes may still hold words written before it until their
   // own flush. The MAC stays cut from the record FIFO leaving service until
-  // both lanes have flushed and the core is ready.
+  // the word and sideband crossings of both lanes have flushed and the core
+  // is ready.
   always_ff @(posedge tx_clk_i or negedge tx_rst_ni) begin
     if (!tx_rst_ni) begin
       record_active_q <= 1'b0;
@@ -575,6 +571,7 @@ module mtn_port
       .merge_status_o         (tx_merge_status),
       .lane_valid_i           (tx_lane_valid),
       .lane_word_i            (tx_lane_word),
+      .lane_side_i            (tx_lane_side),
       .lane_ready_o           (tx_lane_ready),
       .record_valid_o         (record_valid),
       .record_o               (record),
@@ -590,139 +587,28 @@ module mtn_port
       .paused_o               (tx_paused)
   );
 
-  mtn_async_fifo #(
-      .WIDTH($bits(tx_record_t)),
-      .DEPTH(RECORD_DEPTH)
-  ) u_records (
-      .wr_clk_i   (tx_clk_i),
-      .wr_rst_ni  (tx_rst_ni),
-      .wr_valid_i (record_valid),
-      .wr_data_i  (record),
-      .wr_ready_o (record_ready),
-      .wr_space_o (record_space),
-      .wr_active_o(record_write_active),
-      .wr_flush_o (),
-      .rd_clk_i   (clk_i),
-      .rd_rst_ni  (rst_ni),
-      .rd_valid_o (txrec_valid_o),
-      .rd_data_o  (txrec_o),
-      .rd_ready_i (txrec_ready_i),
-      .rd_active_o(),
-      .rd_flush_o ()
+  mtn_tx_records #(
+      .RECORD_DEPTH(RECORD_DEPTH),
+      .WRITTEN_W   (TX_WRITTEN_W),
+      .SENT_DEPTH  (TX_SENT_DEPTH)
+  ) u_tx_records (
+      .tx_clk_i          (tx_clk_i),
+      .tx_rst_ni         (tx_rst_ni),
+      .record_valid_i    (record_valid),
+      .record_i          (record),
+      .record_ready_o    (record_ready),
+      .record_space_o    (record_space),
+      .record_active_o   (record_write_active),
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .flush_i           (tx_flush_o),
+      .txrec_valid_o     (txrec_valid_o),
+      .txrec_o           (txrec_o),
+      .txrec_ready_i     (txrec_ready_i),
+      .tx_written_valid_o(tx_written_valid_o),
+      .tx_written_o      (tx_written_o),
+      .tx_sent_o         (tx_sent_o)
   );
-
-  // RECORDS WRITTEN PER LANE
-  // The count is kept in the tx domain but cleared by the core reset alone,
-  // so it holds through a tx reset, which writes no record, and the core
-  // still reads the value reached when the tx side went down. It crosses as
-  // Gray code. A tx reset that lands on the edge of a write can resolve only
-  // the one bit that the write toggles, so the count is either value.
-  function automatic logic [TX_WRITTEN_W-1:0] gray_of(logic [TX_WRITTEN_W-1:0] binary);
-    return binary ^ (binary >> 1);
-  endfunction
-
-  function automatic logic [TX_WRITTEN_W-1:0] binary_of(logic [TX_WRITTEN_W-1:0] gray);
-    logic [TX_WRITTEN_W-1:0] binary;
-    binary[TX_WRITTEN_W-1] = gray[TX_WRITTEN_W-1];
-    for (int i = TX_WRITTEN_W - 2; i >= 0; i--) begin
-      binary[i] = gray[i] ^ binary[i+1];
-    end
-    return binary;
-  endfunction
-
-  logic                             written_rst_n;
-  logic                             record_push;
-  logic [1:0][TX_WRITTEN_W-1:0]     written_gray_q;
-  logic [1:0][TX_WRITTEN_W-1:0]     core_written_gray;
-  logic [1:0][TX_WRITTEN_W-1:0]     core_written;
-  logic [1:0][TX_WRITTEN_W-1:0]     written_base_q;  // count at the last flush
-  logic [1:0]                       written_known_q;
-  logic [1:0][TX_SENT_DEPTH-1:0]    sent_ring_q;  // sent bit per record, at count mod 8
-  logic [1:0][TX_SENT_DEPTH-1:0]    core_sent_ring;
-
-  mtn_reset_sync u_written_reset (
-      .clk_i (tx_clk_i),
-      .rst_ni(rst_ni),
-      .rst_no(written_rst_n)
-  );
-
-  assign record_push = record_valid && record_ready;
-
-  // The sent bit goes to the ring entry that the count selects before it
-  // advances, so a write changes one bit of the ring and one of the count.
-  always_ff @(posedge tx_clk_i or negedge written_rst_n) begin
-    if (!written_rst_n) begin
-      written_gray_q <= '0;
-      sent_ring_q    <= '0;
-    end else begin
-      for (int lane = 0; lane < 2; lane++) begin
-        if (record_push && (32'(record.preempt) == lane)) begin
-          logic [TX_WRITTEN_W-1:0] count;
-          count = binary_of(written_gray_q[lane]);
-          written_gray_q[lane] <= gray_of(count + 1'b1);
-          sent_ring_q[lane][count[$clog2(TX_SENT_DEPTH)-1:0]] <= record.sent;
-        end
-      end
-    end
-  end
-
-  mtn_sync_2ff #(
-      .WIDTH(2 * TX_SENT_DEPTH)
-  ) u_sent_sync (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .d_i   (sent_ring_q),
-      .q_o   (core_sent_ring)
-  );
-
-  mtn_sync_2ff #(
-      .WIDTH(2 * TX_WRITTEN_W)
-  ) u_written_sync (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .d_i   (written_gray_q),
-      .q_o   (core_written_gray)
-  );
-
-  // Count since the last flush
-  // No record is written from a tx reset until well after the flush pulse,
-  // so the synchronized count has long been still when the pulse comes. The
-  // output is zero from the cycle after the pulse.
-  always_comb begin
-    for (int lane = 0; lane < 2; lane++) begin
-      core_written[lane] = binary_of(core_written_gray[lane]);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      written_base_q  <= '0;
-      written_known_q <= '0;
-      tx_written_o    <= '0;
-      tx_sent_o       <= '0;
-    end else begin
-      written_known_q <= {written_known_q[0], 1'b1};
-      // Bit k is the record written k records before the last one
-      for (int lane = 0; lane < 2; lane++) begin
-        for (int k = 0; k < TX_SENT_DEPTH; k++) begin
-          logic [$clog2(TX_SENT_DEPTH)-1:0] slot;
-          slot = core_written[lane][$clog2(TX_SENT_DEPTH)-1:0] - 1'b1 -
-              ($clog2(TX_SENT_DEPTH))'(k);
-          tx_sent_o[lane][k] <= core_sent_ring[lane][slot];
-        end
-      end
-      if (tx_flush_o) begin
-        written_base_q <= core_written;
-        tx_written_o   <= '0;
-      end else begin
-        for (int lane = 0; lane < 2; lane++) begin
-          tx_written_o[lane] <= core_written[lane] - written_base_q[lane];
-        end
-      end
-    end
-  end
-
-  assign tx_written_valid_o = written_known_q[1];
 
   // COUNTERS
   logic                             rx_step_valid;
@@ -806,9 +692,5 @@ module mtn_port
   // verilator lint_on PINCONNECTEMPTY
 
   `MTN_ASSERT(RxFlushTogether, rx_express_flush == rx_preempt_flush, clk_i, rst_ni)
-  `MTN_ASSERT(TxFlushTogether, tx_write_flush[0] == tx_write_flush[1], clk_i, rst_ni)
-  `MTN_ASSERT(WrittenStillAtFlush, tx_flush_o |-> $stable(core_written), clk_i, rst_ni)
-  `MTN_ASSERT(SentStillAtFlush, tx_flush_o |-> $stable(core_sent_ring), clk_i, rst_ni)
-  `MTN_COVER(WrittenAtFlush, tx_flush_o && (tx_written_o != '0), clk_i, rst_ni)
 
 endmodule

@@ -13,7 +13,8 @@ module mtn_tag_editor
     // verilator lint_on SYNCASYNCNET
     input  logic                      flush_i,        // drop every word held, take none
     input  logic                      in_valid_i,
-    input  lane_word_t                in_word_i,
+    input  tx_lane_word_t             in_word_i,
+    input  tx_side_t                  in_side_i,      // read with the second word
     input  logic                      in_preempt_i,
     input  logic                      in_internal_i,
     output logic                      in_ready_o,
@@ -130,7 +131,7 @@ module mtn_tag_editor
   header_state_e             header_q;
   logic          [    127:0] first_q;
   logic          [    127:0] second_q;
-  tx_edit_t                  edit_q;
+  logic          [LEN_W-1:0] edit_length_q;
   latest_start_t             next_latest_q;
   logic                      next_preempt_q;
   logic                      next_internal_q;
@@ -204,7 +205,7 @@ module mtn_tag_editor
       header_q        <= HEADER_EMPTY;
       first_q         <= '0;
       second_q        <= '0;
-      edit_q          <= '0;
+      edit_length_q   <= '0;
       next_latest_q   <= '0;
       next_preempt_q  <= 1'b0;
       next_internal_q <= 1'b0;
@@ -219,7 +220,6 @@ module mtn_tag_editor
           HEADER_EMPTY: begin
             if (in_word_i.sof) begin
               first_q         <= in_word_i.data;
-              edit_q          <= tx_edit_t'(in_word_i.side[$bits(tx_edit_t)-1:0]);
               next_preempt_q  <= in_preempt_i;
               next_internal_q <= in_internal_i;
               header_q        <= HEADER_FIRST;
@@ -227,8 +227,9 @@ module mtn_tag_editor
           end
           HEADER_FIRST: begin
             second_q      <= in_word_i.data;
-            next_latest_q <= latest_start_t'(in_word_i.side[$bits(latest_start_t)-1:0]);
-            next_plan_q   <= make_plan({in_word_i.data, first_q}, edit_q);
+            edit_length_q <= in_side_i.edit.length;
+            next_latest_q <= in_side_i.latest;
+            next_plan_q   <= make_plan({in_word_i.data, first_q}, in_side_i.edit);
             header_q      <= HEADER_READY;
           end
           default: ;
@@ -311,7 +312,7 @@ module mtn_tag_editor
   `MTN_ASSERT_NEVER(WordsLeftOver, out_fire && last_word && !input_done_q, clk_i, rst_ni)
   `MTN_ASSERT_NEVER(
       LastBytesMismatch,
-      output_owns_input && in_fire && in_word_i.eof && in_word_i.last_bytes != 4'(edit_q.length - 1'b1),
+      output_owns_input && in_fire && in_word_i.eof && in_word_i.last_bytes != 4'(edit_length_q - 1'b1),
       clk_i, rst_ni)
   `MTN_ASSERT(ShiftBackOnlyWhenLonger, !plan_q.shift_back || plan_q.header_length > 5'd12, clk_i,
               rst_ni)

@@ -184,6 +184,20 @@ package mtn_pkg;
     logic [NS_W-1:0]    ns;
   } latest_start_t;
 
+  // Tx lane word as the port keeps it, and the sideband that goes once per
+  // copy beside the words
+  typedef struct packed {
+    logic              sof;
+    logic              eof;
+    logic [3:0]        last_bytes;
+    logic [WORD_W-1:0] data;
+  } tx_lane_word_t;
+
+  typedef struct packed {
+    tx_edit_t      edit;
+    latest_start_t latest;
+  } tx_side_t;
+
   // Stamp taken as MAC tx ends a copy that it sent in two or more
   // fragments, cut like latest_start_t
   typedef struct packed {
