@@ -1257,6 +1257,71 @@ module mac_bench #(
     check_counters("after jumbo frames");
   endtask
 
+  // RESET WITH THE TX PATH FULL
+  // One copy is on the wire, the next sits in the tag editor, and more fill
+  // the crossing, the core-side FIFO and the sideband FIFO when one side is
+  // reset. The copies queued during the reset are written from the first
+  // cycle of service and must leave with their own bytes and edits.
+  task automatic scenario_tx_path_reset(bit core_side);
+    tx_edit_t edit;
+    bytes_t first_copy;
+    int first_active;
+    int first_taken;
+    edit = '0;
+    first_copy = make_frame(100, 16'h0800);
+    send_tx(first_copy, edit, 0, 0);
+    for (int index = 0; index < 8; index++) begin
+      edit.vlan_op = VLAN_INSERT;
+      edit.vid = vid_t'(100 + index);
+      send_tx(make_frame(60 + 16 * index, 16'h0800), edit, 0, 0);
+    end
+    while (!tx_collecting) @(posedge tx_clk);
+    repeat (72 / BYTES_PER_CYCLE) @(posedge tx_clk);
+    @(posedge clk);
+    if (dut.u_tx_lanes.count_q[0] == 0) fail("path reset: core-side FIFO empty");
+    if (dut.u_tx_lanes.cross_space[0] == (XGMII ? 8 : 4)) fail("path reset: crossing empty");
+    if (dut.u_tx_lanes.side_space[0] == 8) fail("path reset: sideband FIFO empty");
+    if (dut.u_mac_tx.u_express_editor.header_q == 0) fail("path reset: tag editor empty");
+    tx_feed_enable = 0;
+    if (core_side) begin
+      rst_n <= 1'b0;
+      repeat (10) @(posedge clk);
+      rst_n <= 1'b1;
+    end else begin
+      @(posedge tx_clk) tx_rst_n <= 1'b0;
+      repeat (4) @(posedge tx_clk);
+      tx_rst_n <= 1'b1;
+    end
+    for (int cycles = 0; cycles < 100 && tx_active; cycles++) @(posedge clk);
+    if (tx_active) fail("path reset: tx lanes stayed in service");
+    tx_queue[0].delete();
+    edit.vlan_op = VLAN_INSERT;
+    edit.vid = vid_t'(900);
+    send_tx(make_frame(120, 16'h88B5), edit);
+    edit.vlan_op = VLAN_KEEP;
+    send_tx(make_frame(64, 16'h88B6), edit);
+    tx_feed_enable = 1;
+    first_active = -1;
+    first_taken = -1;
+    for (int cycle = 0; cycle < 20000 && first_taken < 0; cycle++) begin
+      @(posedge clk);
+      if (tx_active && first_active < 0) first_active = cycle;
+      if (tx_valid[0] && tx_ready[0]) first_taken = cycle;
+    end
+    if (first_active < 0 || first_taken != first_active)
+      fail($sformatf("path reset: first word taken in cycle %0d, service from cycle %0d",
+                     first_taken, first_active));
+    // The copy on the wire at a core reset ends with an error, or whole and
+    // with no record when only its padding or FCS was left
+    while (tx_queue[0].size() > 0) @(posedge tx_clk);
+    repeat (3000 / BYTES_PER_CYCLE) @(posedge tx_clk);
+    if (tx_seen.size() > 0 && (tx_seen[0].error ||
+                               tx_seen[0].frame_bytes == with_fcs(pad60(first_copy))))
+      void'(tx_seen.pop_front());
+    wait_tx_done();
+    if (records.size() != 0) fail("path reset: a record left over");
+  endtask
+
   task automatic scenario_counter_clear();
     logic [31:0] value;
     reg_write(16'h020, 32'h1);
@@ -2413,6 +2478,11 @@ module mac_bench #(
     end
     $display("%s: tx reset between fragments", NAME);
     scenario_reset_between_fragments();
+
+    $display("%s: tx reset with the tx path full", NAME);
+    scenario_tx_path_reset(1'b0);
+    $display("%s: core reset with the tx path full", NAME);
+    scenario_tx_path_reset(1'b1);
 
     $display("%s: counter clear", NAME);
     scenario_counter_clear();
