@@ -1091,6 +1091,11 @@ above. Both run on three seeds from a random register state of
        an underrun
      - drops counted, one flush pulse, no record for lost copies, traffic
        resumes, register access in the first cycle after core reset
+   * - tx reset and core reset while copies are on the wire, in the tag
+       editor, the crossing, the core-side FIFO and the sideband FIFO, with
+       two new copies written from the first cycle of service
+     - the first word is taken in the first cycle of service, the new copies
+       leave with their own bytes and edits and return the only records
    * - core reset while a 1,500-byte copy is on the wire and another waits,
        then a copy written before the core is ready
      - the cut frame ends with an error, the waiting copy is never sent, no
