@@ -85,14 +85,17 @@ module mtn_mac_tx
   assign paused_o = pause_hold;
 
   // PAUSE FRAME WORDS
-  logic [1:0]  pause_index_q;
-  logic [15:0] pause_quanta_q;
-  tx_lane_word_t pause_word;
-  tx_side_t      pause_side;
+  logic          [ 1:0] pause_index_q;
+  logic          [15:0] pause_quanta_q;
+  tx_lane_word_t        pause_word;
+  tx_side_t             pause_side;
 
   always_comb begin
-    pause_side            = '0;
+    pause_side = '0;
     pause_side.edit.length = LEN_W'(MIN_WIRE_BYTES - 4);
+  end
+
+  always_comb begin
     pause_word            = '0;
     pause_word.sof        = (pause_index_q == 2'd0);
     pause_word.eof        = (pause_index_q == 2'(PAUSE_WORDS - 1));
@@ -113,15 +116,15 @@ module mtn_mac_tx
 
   // EXPRESS MAC INPUT
   // PAUSE frames share the express MAC and go ahead of the next copy.
-  logic       locked_q;
-  logic       pause_source_q;
-  logic       pause_source;
-  logic       express_valid;
+  logic          locked_q;
+  logic          pause_source_q;
+  logic          pause_source;
+  logic          express_valid;
   tx_lane_word_t express_word;
-  tx_side_t   express_side;
-  logic       express_editor_ready;
-  logic       express_take;
-  logic       data_allowed;
+  tx_side_t      express_side;
+  logic          express_editor_ready;
+  logic          express_take;
+  logic          data_allowed;
 
   assign data_allowed = !pause_hold && (record_space_i >= RECORD_SPACE_W'(FRAMES_IN_FLIGHT))
       && !local_fault_i && !remote_fault_i && time_valid_i && core_alive_i;

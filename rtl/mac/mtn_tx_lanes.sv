@@ -48,7 +48,7 @@ module mtn_tx_lanes
   tx_lane_word_t [1:0] tx_bare;
 
   for (genvar lane = 0; lane < 2; lane++) begin : g_bare
-    assign tx_bare[lane] = tx_lane_word_t'(tx_word_i[lane][LANE_WORD_W-1:64]);
+    assign tx_bare[lane] = tx_lane_word_t'(tx_word_i[lane][LANE_WORD_W-1-:$bits(tx_lane_word_t)]);
   end
 
   // CROSSING STATE
@@ -121,7 +121,6 @@ module mtn_tx_lanes
   logic                             ram_write_lane;
   logic                             read_valid_q;  // RAM data of read_lane_q this cycle
   logic                             read_lane_q;
-  logic                             last_lane_q;
   logic          [1:0]              in_flight;
   logic          [1:0]              can_read;
   logic                             ram_read;
@@ -144,7 +143,7 @@ module mtn_tx_lanes
   // The lanes take the read in turn when both can
   always_comb begin
     ram_read      = |can_read;
-    ram_read_lane = can_read[1] && (!can_read[0] || !last_lane_q);
+    ram_read_lane = can_read[1] && (!can_read[0] || !read_lane_q);
   end
 
   mtn_ram_1r1w #(
@@ -167,7 +166,6 @@ module mtn_tx_lanes
       count_q      <= '0;
       read_valid_q <= 1'b0;
       read_lane_q  <= 1'b0;
-      last_lane_q  <= 1'b0;
     end else if (!in_service) begin
       write_ptr_q  <= '0;
       read_ptr_q   <= '0;
@@ -177,7 +175,6 @@ module mtn_tx_lanes
       read_valid_q <= ram_read;
       if (ram_read) begin
         read_lane_q <= ram_read_lane;
-        last_lane_q <= ram_read_lane;
         read_ptr_q[ram_read_lane] <= read_ptr_q[ram_read_lane] + 1'b1;
       end
       for (int lane = 0; lane < 2; lane++) begin
