@@ -69,6 +69,11 @@ and says nothing beyond it.
      - ABC ``bmc3``
      - bounded, 60 steps
      - 288 s
+   * - ``async_fifo.bmc_any_reset_8``
+     - ``mtn_async_fifo``, 8 x 8 bits
+     - ABC ``bmc3``
+     - bounded, 60 steps
+     - 424 s
    * - ``buffer_mgr.bmc``
      - ``mtn_buffer_mgr``, 8 cells, 2 ports
      - ABC ``bmc3``
@@ -177,7 +182,10 @@ Two runs are in ``make formal``. The first allows a reset of either side only
 while both sides are in service. The cover run at that size shows a full FIFO
 at step 54 and the second word read at step 57. The second run
 (``bmc_any_reset``) allows a reset of either side at any time, including
-during the flush handshake, and has no cover run. Neither depth reaches a
+during the flush handshake, and has no cover run. It runs at 4 words, the
+depth of a 1 Gb/s tx lane crossing. The same run at 8 words, the depth of a
+10 Gb/s tx lane crossing and of every sideband FIFO, takes longer and is in
+``make regress`` (``bmc_any_reset_8``). Neither depth reaches a
 second handshake after a reset in service. That case is left to
 ``tb_fv_async_fifo``, which resets each side a few hundred times in
 mid-traffic and follows every other reset with a second one of either side

@@ -50,7 +50,7 @@ SEEDS_tb_fv_queue_mgr := 1 2 3
 SEEDS_tb_fv_frer_recovery := 1 2 3
 
 # Proofs too long for the CI budget run in make regress.
-FORMAL_REGRESS_RUNS :=
+FORMAL_REGRESS_RUNS := async_fifo.bmc_any_reset_8
 
 .PHONY: formal-regress
 formal-regress: $(call formal_status,$(FORMAL_REGRESS_RUNS))
