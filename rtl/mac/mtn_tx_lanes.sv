@@ -270,11 +270,13 @@ module mtn_tx_lanes
     );
 
     // TX SIDE
-    // The second word of a copy waits for its sideband entry. Both FIFOs
-    // leave service together on a reset, and the lane then starts again at
-    // a first word.
+    // The second word of a copy waits for its sideband entry. The two FIFOs
+    // of a lane leave service a few cycles apart on a core reset, so no word
+    // is offered while either is out, and the lane then starts again at a
+    // first word.
     assign taken = lane_valid_o[lane] && lane_ready_i[lane];
-    assign lane_valid_o[lane] = cross_valid[lane] && (!read_second_q || side_valid[lane]);
+    assign lane_valid_o[lane] = cross_valid[lane] && read_active_o[2+lane] &&
+        (!read_second_q || side_valid[lane]);
     assign lane_word_o[lane] = cross_word[lane];
     assign lane_side_o[lane] = side_word[lane];
     assign side_ready[lane] = taken && read_second_q;
@@ -298,10 +300,18 @@ module mtn_tx_lanes
 
   // CHECKS
   `MTN_ASSERT_NEVER(TwoRamWrites, &to_ram, clk_i, rst_ni)
-  `MTN_ASSERT_NEVER(
-      CreditsOverrun,
-      in_service && ((32'(count_q[0]) + CROSS_DEPTH - 32'(cross_space[0]) > LANE_DEPTH) || (32'(count_q[1]) + CROSS_DEPTH - 32'(cross_space[1]) > LANE_DEPTH)),
-      clk_i, rst_ni)
+
+`ifndef SYNTHESIS
+  logic [1:0] overrun;
+
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      overrun[lane] = 32'(count_q[lane]) + CROSS_DEPTH - 32'(cross_space[lane]) > LANE_DEPTH;
+    end
+  end
+
+  `MTN_ASSERT_NEVER(CreditsOverrun, in_service && (|overrun), clk_i, rst_ni)
+`endif
   `MTN_ASSERT(FlushOneCycle, tx_flush_o |=> !tx_flush_o, clk_i, rst_ni)
   `MTN_COVER(BothLanesRead, can_read[0] && can_read[1], clk_i, rst_ni)
   `MTN_COVER(WordThroughRam, to_ram[0] || to_ram[1], clk_i, rst_ni)
