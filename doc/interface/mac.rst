@@ -79,7 +79,9 @@ Ports
      - pulse when an rx-side reset has flushed the rx lanes
    * - ``tx_valid_i[1:0]``, ``tx_word_i[1:0]``, ``tx_ready_o[1:0]``
      - core
-     - tx lanes, index 0 express, 1 preemptable
+     - tx lanes, index 0 express, 1 preemptable. The core-side FIFO takes
+       one word a cycle, so ``tx_ready_o[1]`` is low while lane 0 writes a
+       word that must wait in it and lane 1 would too
    * - ``tx_space_o[1:0]``
      - core
      - free words in each tx lane, the core-side FIFO and the crossing
