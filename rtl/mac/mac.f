@@ -16,5 +16,7 @@ mtn_mac_tx.sv
 mtn_mac_counters.sv
 mtn_rx_crossing_core.sv
 mtn_rx_crossing.sv
+mtn_tx_lanes.sv
+mtn_tx_records.sv
 mtn_port.sv
 mtn_ts_fifo.sv
