@@ -75,4 +75,5 @@ module tb_top;
   `include "tb_top_jumbo.svh"
   `include "tb_top_gate_long_window.svh"
   `include "tb_perf_cyclic.svh"
+  `include "tb_top_reset_lanes.svh"
 endmodule
