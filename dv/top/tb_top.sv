@@ -77,4 +77,5 @@ module tb_top;
   `include "tb_perf_cyclic.svh"
   `include "tb_top_reset_lanes.svh"
   `include "tb_top_psfp_window.svh"
+  `include "tb_top_gate_admin.svh"
 endmodule
