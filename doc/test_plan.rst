@@ -185,6 +185,16 @@ Tests
        wire against the model of both lists, at least one frame per port
        must be on the wire at a change, and none is dropped as too long.
      - CR-4
+   * - ``tb_top_gate_admin``
+     - With no list running, class 0 of a 1G port is closed by a write of
+       ``ADMIN_GATE_STATES`` and by setting ``GATE_CONTROL.ENABLE``, 3 us
+       into a long class 0 copy on the wire and 1.2 us before its end,
+       while more long class 0 copies from a 10G port are queued and class 5
+       frames run beside them. No class 0 frame may start later than 264 ns
+       after the write (the 200 ns in which the gate generation reaches MAC
+       tx, and the preamble), class 5 keeps its traffic, and the held copies
+       leave once the class opens again.
+     - RR-4
    * - ``tb_top_reset_alltx``
      - The tx sides of all ten ports reset together for 3 us in the middle
        of line-rate traffic on every port, while two gated ports with a
@@ -194,6 +204,25 @@ Tests
        gated ports are oversubscribed, so the scoreboard lets any frame of
        the traffic before the reset be lost, and the counts decide.
      - TR-4, TR-5
+   * - ``tb_top_reset_lanes``
+     - Each reset alone in mid-traffic, with ports 5 and 9 oversubscribed so
+       that their queues hold copies: tx resets of a 10G port 100, 300 and
+       1,000 ns into a copy and of a 1G port 600, 3,000 and 11,000 ns into
+       one, a short rx reset in mid-frame on a 1G and a 10G port, an rx
+       reset from mid-frame that ends so that the next frame's first byte
+       falls in the MAC's first cycle out of reset, and a core reset with a
+       frame offered in its first cycle. Every frame with a good FCS must be
+       a copy that the model expects on that port, byte for byte and once,
+       loss windows included. Per stream, frames in times copies equal
+       frames out plus drops, where the frames that an rx reset discarded
+       before their first cell count against their port. The first copy
+       after a tx reset is whole and no underrun is counted, the rest of a
+       frame cut by a GMII rx reset is one alignment error, the frame in the
+       first cycle after an rx reset passes or is one not-ready drop, the
+       frames in the first cycle after the core reset are not-ready drops,
+       and a port register read and written in the first cycle after each
+       reset behaves as the register section says.
+     - CR-1, DR-5, DR-6
    * - ``tb_top_jumbo``
      - 9,000-byte frames into a GMII port (limit 1,522) and an XGMII port
        (limit written as 9,600, which must read back as 2,048), between
@@ -239,6 +268,17 @@ Tests
        policing answer is compared with a model of the gate, and the stream
        statistics match.
      -
+   * - ``tb_top_psfp_window``
+     - A stream gate open for 20 us with IPV 4, then 20 us with IPV 2, then
+       closed for 20 us. Frames whose SFD or end lies 40 to 150 ns from a
+       window edge, and a long frame whose SFD is in the IPV 4 entry and
+       whose end is in the IPV 2 entry, once idle and once behind short
+       frames on every other port that end with them. The egress port holds
+       classes 2 and 4 behind closed gates, so the queue that a frame joins
+       shows its internal priority. Every outcome must be the gate state at
+       the frame's SFD, the same idle and under load, and the stream
+       counters match the model.
+     - CR-5
    * - ``tb_top_psfp_yellow``
      - Yellow frames of a color-aware meter with class 7 in its reserve and
        no shared pool: yellow frames are refused reserve cells and dropped
