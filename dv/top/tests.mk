@@ -27,7 +27,8 @@ TOP_TESTS := $(TOP_HARNESS_TESTS) $(TOP_OWN_TESTS)
 LONG_TESTS := tb_perf_tsn_1518 tb_perf_linerate_1518 tb_perf_tsn_mixed tb_perf_linerate_mixed \
   tb_top_gates tb_top_exhaust_frer tb_top_egress_rate tb_top_frer_wrap tb_top_frer \
   tb_top_psfp tb_top_cell tb_top_merge_verify tb_top_psfp_change tb_top_express tb_top_flood \
-  tb_top_exhaust tb_top_reset_port tb_top_reset_core tb_top_ptp_step tb_bridge_ring
+  tb_top_exhaust tb_top_reset_port tb_top_reset_core tb_top_ptp_step tb_bridge_ring \
+  tb_top_reset_lanes tb_top_psfp_window tb_top_gate_admin
 
 # SEEDS
 # A seed of the whole switch takes minutes of CPU, so CI runs every
