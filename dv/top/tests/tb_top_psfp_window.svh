@@ -54,6 +54,7 @@ if (1) begin : tb_top_psfp_window
   localparam int N_PLANS = 3;
   localparam int PLANS[N_PLANS][3] = '{'{0, 1, 2}, '{3, 4, -1}, '{5, 6, -1}};
   int checks_open;
+  longint worst_enqueue_ns[2] = '{-1, -1};
 
   longint origin_ns;
   int queue_seen[8];  // last QUEUE_LENGTH read for the held classes of the egress port
@@ -179,6 +180,7 @@ if (1) begin : tb_top_psfp_window
     tb_decision decision;
     gate_t want;
     int seen_class;
+    longint enqueue_ns;
     logic [31:0] value;
     for (int i = 0; i < 100_000 && !u_h.scoreboard.decisions.exists(frame.id); i++)
       u_h.wait_cycles(4);
@@ -201,6 +203,15 @@ if (1) begin : tb_top_psfp_window
       u_h.model.drop_decided(decision, DROP_STREAM_GATE);
     end else decision.tclass = want.ipv;
 
+    // Time from the last byte to the enqueue, polled on the expected queue
+    enqueue_ns = -1;
+    if (want.open)
+      while (now_ns() < end_ns + COMMIT_NS && enqueue_ns < 0) begin
+        u_h.reg_read(EGRESS_BASE + REG_EGR_QUEUE_LENGTH + 12'(4 * (8 * TO + want.ipv)), value);
+        if (int'(value) != queue_seen[want.ipv]) enqueue_ns = now_ns() - end_ns;
+      end
+    if (enqueue_ns > worst_enqueue_ns[load]) worst_enqueue_ns[load] = enqueue_ns;
+
     // Seen outcome from the held queues of the egress port
     while (now_ns() < end_ns + COMMIT_NS) u_h.wait_cycles(16);
     seen_class = -1;
@@ -214,10 +225,10 @@ if (1) begin : tb_top_psfp_window
       queue_seen[c] = int'(value);
     end
     outcome[k][load] = seen_class;
-    $display("case %0d %0s (%0s): SFD %0d ns after the cycle start, end %0d ns, gate at the SFD %0s IPV %0d, seen %0s",
+    $display("case %0d %0s (%0s): SFD %0d ns after the cycle start, end %0d ns, gate at the SFD %0s IPV %0d, seen %0s, enqueue seen %0d ns after the end",
              k, cases[k].name, load ? "under load" : "idle", sfd_ns - cycle_start,
              end_ns - cycle_start, want.open ? "open" : "closed", want.ipv,
-             seen_class < 0 ? "no copy queued" : $sformatf("class %0d", seen_class));
+             seen_class < 0 ? "no copy queued" : $sformatf("class %0d", seen_class), enqueue_ns);
     if (seen_class != (want.open ? want.ipv : -1))
       u_h.fail($sformatf("case %0d (%0s, %0s): frame %0d expected %0s, seen %0s", k,
                          cases[k].name, load ? "under load" : "idle", frame.id,
@@ -241,6 +252,9 @@ if (1) begin : tb_top_psfp_window
         for (int j = 0; j < 3; j++) if (PLANS[i][j] >= 0) edge_frame(PLANS[i][j], load, cycle_start);
         wait (checks_open == 0);
       end
+
+    $display("latest enqueue after the last byte: %0d ns idle, %0d ns under load",
+             worst_enqueue_ns[0], worst_enqueue_ns[1]);
 
     // Same outcome idle and under load
     for (int k = 0; k < N_CASES; k++)
