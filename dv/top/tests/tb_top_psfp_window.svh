@@ -13,6 +13,9 @@ if (1) begin : tb_top_psfp_window
   localparam int GATE = 7;
   localparam int FROM = 3;
   localparam int TO = 6;
+  localparam int LOAD_VID = 20;
+  localparam mask_t LOAD_MEMBERS = {1'b0, {N_LINE{1'b1}}} & ~(mask_t'(1) << FROM) &
+      ~(mask_t'(1) << TO);
 
   // Stream gate list: open with IPV 4, open with IPV 2, closed, 20 us each,
   // which is the shortest interval for which the judgement does not depend
@@ -97,6 +100,7 @@ if (1) begin : tb_top_psfp_window
     logic [31:0] word_ns;
     logic [31:0] word_sec;
     u_h.vlan_set(VID, {1'b0, {N_LINE{1'b1}}}, '0);
+    u_h.vlan_set(LOAD_VID, LOAD_MEMBERS, '0);
     u_h.fdb_static(VID, u_h.station(TO, 8'h60), mask_t'(1) << TO);
     for (int p = 0; p < N_LINE; p++) u_h.fdb_static(1, u_h.station(p), mask_t'(1) << p);
     u_h.stream_add(HANDLE, u_h.station(TO, 8'h60), VID, 1'b0, status);
@@ -134,20 +138,21 @@ if (1) begin : tb_top_psfp_window
   endtask
 
   // LOAD
-  // Short frames on every other port, ending about when the edge frame ends,
-  // so that its write slot and commit wait behind theirs
-  function automatic int load_to(int port);
-    if (port == N_GMII) return N_GMII + 1;
-    if (port == N_GMII + 1) return N_GMII;
-    return (port + 1) % N_GMII == TO ? (port + 2) % N_GMII : (port + 1) % N_GMII;
-  endfunction
-
+  // Short broadcast frames in a VLAN of every port but the two of the
+  // stream, from each of its ports and ending about when the edge frame
+  // ends, so that its write slot, commit and enqueue wait behind theirs.
+  // Each takes seven copies. The 1G members cannot drain them all, so a load
+  // copy may be lost for congestion, and the scoreboard lets it go.
   task automatic load_burst(longint until_ns);
-    while (now_ns() < until_ns - 5_000) u_h.wait_cycles(4);
+    while (now_ns() < until_ns - 3_000) u_h.wait_cycles(4);
     for (int p = 0; p < N_LINE; p++) begin
-      if (p == FROM) continue;
-      repeat (is_xgmii(p) ? 90 : 9)
-        u_h.send(p, make_frame(u_h.station(load_to(p)), u_h.station(p), 60, u_h.new_id()));
+      if (!LOAD_MEMBERS[p]) continue;
+      repeat (is_xgmii(p) ? 45 : 4) begin
+        tb_frame frame = make_frame(48'hFFFF_FFFF_FFFF, u_h.station(p), 60, u_h.new_id(), 1'b1,
+                                    12'(LOAD_VID), 3'd0);
+        u_h.scoreboard.tolerant[frame.id] = 1'b1;
+        u_h.send(p, frame);
+      end
     end
   endtask
 
