@@ -273,11 +273,14 @@ Tests
        closed for 20 us. Frames whose SFD or end lies 40 to 150 ns from a
        window edge, and a long frame whose SFD is in the IPV 4 entry and
        whose end is in the IPV 2 entry, once idle and once behind short
-       frames on every other port that end with them. The egress port holds
-       classes 2 and 4 behind closed gates, so the queue that a frame joins
-       shows its internal priority. Every outcome must be the gate state at
-       the frame's SFD, the same idle and under load, and the stream
-       counters match the model.
+       broadcasts of seven copies each from every other port, which end with
+       the frame. The egress port holds classes 2 and 4 behind closed gates,
+       so the queue that a frame joins shows its internal priority. Every
+       outcome must be the gate state at the frame's SFD, the same idle and
+       under load, and the stream counters match the model. The test prints
+       the time from each frame's last byte to its queue (about 110 ns idle
+       and 130 ns under load on seeds 1 and 2), which stays far inside the
+       3.5 us that the stream gate rules allow.
      - CR-5
    * - ``tb_top_psfp_yellow``
      - Yellow frames of a color-aware meter with class 7 in its reserve and
