@@ -78,8 +78,11 @@ if (1) begin : tb_top_gate_admin
   // next copy has been selected and its first words wait in the lane.
   task automatic wait_long_copy(int into_ns);
     forever begin
+      longint start_ps;
       @(posedge u_h.gmii_tx_en[PORT]);
-      #(into_ns * 1ns);
+      start_ps = u_h.now_ps();
+      while (u_h.gmii_tx_en[PORT] === 1'b1 && u_h.now_ps() < start_ps + longint'(into_ns) * 1000)
+        @(posedge u_h.gmii_tx_clk);
       if (u_h.gmii_tx_en[PORT] === 1'b1) return;
     end
   endtask
