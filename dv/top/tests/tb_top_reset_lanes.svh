@@ -11,6 +11,8 @@ if (1) begin : tb_top_reset_lanes
   localparam logic [11:0] REG_PORT_SOURCE_MAC_LOW = 12'h014;
   localparam logic [11:0] REG_PORT_RX_ALIGNMENT_ERRORS = 12'h11C;
   localparam logic [11:0] REG_PORT_TX_UNDERRUNS = 12'h190;
+  localparam int RX_IN_SERVICE = 3;  // bits of the port STATUS
+  localparam int TX_IN_SERVICE = 4;
 
   // Wire tally of good frames, by port and id
   int good_seen[N_LINE][int unsigned];
@@ -183,6 +185,16 @@ if (1) begin : tb_top_reset_lanes
                            $sformatf("%s, second access", what));
   endtask
 
+  // A side is out of service while it is in reset, and back within the
+  // flush handshake after it
+  task automatic expect_in_service(int port, int bit_index, bit value, string when);
+    longint status;
+    read_port(port, REG_PORT_STATUS, status);
+    if (status[bit_index] != value)
+      u_h.fail($sformatf("port %0d %0s: STATUS %02h, %0s side %0s service", port, when, status,
+                         bit_index == RX_IN_SERVICE ? "rx" : "tx", status[bit_index] ? "in" : "out of"));
+  endtask
+
   task automatic read_port(int port, logic [11:0] offset, output longint value);
     logic [31:0] word;
     u_h.reg_read(port_base(port) + offset, word);
@@ -221,7 +233,9 @@ if (1) begin : tb_top_reset_lanes
     $display("tx reset of port %0d %0d ns into a copy, released at %0d ps", port, into_ns,
              tx_release_ps[port]);
     access_after(port, $sformatf("port %0d after its tx reset", port));
-    #30us;
+    #2us;
+    expect_in_service(port, TX_IN_SERVICE, 1'b1, "2 us after its tx reset");
+    #28us;
     read_port(port, REG_PORT_TX_UNDERRUNS, underruns_after);
     if (underruns_after != underruns_before)
       u_h.fail($sformatf("port %0d: tx reset counted %0d underruns", port,
@@ -281,6 +295,8 @@ if (1) begin : tb_top_reset_lanes
                               u_h.new_id()));
     wait_mid_frame(port, is_xgmii(port) ? 300 : 2_000);
     u_h.port_rx_reset(port, 1'b0);
+    #200ns;
+    expect_in_service(port, RX_IN_SERVICE, 1'b0, "during its rx reset");
     wait_port_idle(port);
     #300ns;
     u_h.port_rx_reset(port, 1'b1);
@@ -297,7 +313,9 @@ if (1) begin : tb_top_reset_lanes
     end
     $display("rx reset of port %0d from mid-frame, released at %0d ps with a frame due in its first cycle",
              port, release_ps);
-    #30us;
+    #2us;
+    expect_in_service(port, RX_IN_SERVICE, 1'b1, "2 us after its rx reset");
+    #28us;
     u_h.port_drop_count(port, drops_after);
     first = first_frame_from(port, release_ps);
     if (first == 0) begin
