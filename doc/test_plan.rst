@@ -220,8 +220,10 @@ Tests
        frame cut by a GMII rx reset is one alignment error, the frame in the
        first cycle after an rx reset passes or is one not-ready drop, the
        frames in the first cycle after the core reset are not-ready drops,
-       and a port register read and written in the first cycle after each
-       reset behaves as the register section says.
+       a port register read and written in the first cycle after each
+       reset behaves as the register section says, and ``STATUS`` shows the
+       side out of service during an rx reset and in service 2 us after
+       each line-side reset.
      - CR-1, DR-5, DR-6
    * - ``tb_top_jumbo``
      - 9,000-byte frames into a GMII port (limit 1,522) and an XGMII port
