@@ -248,8 +248,17 @@ cycle start and the extension check for every unit in its own stages. So a
 pair is placed in about 190 cycles of the rise of ``step_pending`` when the
 refills leave the engine free, inside the lead of 966 ns (347 cycles), and
 we kept the lead of the time unit. We have not bounded the wait behind
-refills when every gate runs entries near 128 ns through the whole lead. A
-step edge that comes before every gate is placed is asserted against.
+refills when every gate runs entries near 128 ns through the whole lead.
+
+A gate needs a placement only while it is enabled and its oper list runs or
+a change is pending. A step edge that comes before every running gate is
+placed is asserted against. A placement that ends after the step edge is
+dropped, so it never carries over to a later step.
+
+A step that is already pending in the first cycle after reset is taken like
+one that rises in that cycle, and its edge can come at any time. Every gate
+is disabled after reset and a change is refused while a step is pending, so
+no gate runs a list at that edge and nothing needs a placement.
 
 Judging a frame
 ^^^^^^^^^^^^^^^

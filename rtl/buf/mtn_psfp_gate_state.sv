@@ -17,6 +17,7 @@ module mtn_psfp_gate_state
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                      second_tick_i,  // the master seconds moved on
     input logic                      step_take_i,    // this edge is the step edge
+    input logic                      placing_i,      // placements of this step are taken
 
     // configuration
     input logic        [N_STREAM_GATES-1:0] enable_i,
@@ -56,6 +57,7 @@ module mtn_psfp_gate_state
     output psfp_time_t    [N_STREAM_GATES-1:0]               next_time_o,
     output logic          [N_STREAM_GATES-1:0]               refill_o,
     output logic          [N_STREAM_GATES-1:0]               from_place_o,
+    output logic          [N_STREAM_GATES-1:0]               placed_o,
     output gate_state_t   [N_STREAM_GATES-1:0]               shown_o,
     output logic          [N_STREAM_GATES-1:0][ ENTRY_W-1:0] index_o,
     output gate_state_t   [N_STREAM_GATES-1:0]               previous_o,
@@ -172,7 +174,7 @@ module mtn_psfp_gate_state
             from_place_q <= 1'b0;
           end
           if (accept_valid_i && (accept_gate_i == GATE_W'(g)) && pending_q) accepted_q <= 1'b1;
-          if (place_valid_i && (place_gate_i == GATE_W'(g))) begin
+          if (placing_i && place_valid_i && (place_gate_i == GATE_W'(g))) begin
             shadow_valid_q <= 1'b1;
             shadow_new_q   <= place_first_new_i;
             shadow_q       <= place_state_i;
@@ -235,6 +237,7 @@ module mtn_psfp_gate_state
     assign next_time_o[g]      = next_time_q;
     assign refill_o[g]         = enable_i[g] && running_q && !next_valid_q;
     assign from_place_o[g]     = from_place_q;
+    assign placed_o[g]         = shadow_valid_q;
     assign shown_o[g]          = shown;
     assign index_o[g]          = index_q;
     assign previous_o[g]       = previous_q;

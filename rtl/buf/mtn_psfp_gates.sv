@@ -203,6 +203,7 @@ module mtn_psfp_gates
   psfp_time_t    [N_STREAM_GATES-1:0]               next_time;
   logic          [N_STREAM_GATES-1:0]               refill;
   logic          [N_STREAM_GATES-1:0]               from_place;
+  logic          [N_STREAM_GATES-1:0]               placed;
   gate_state_t   [N_STREAM_GATES-1:0]               shown;
   logic          [N_STREAM_GATES-1:0][ ENTRY_W-1:0] index;
   gate_state_t   [N_STREAM_GATES-1:0]               previous;
@@ -219,6 +220,7 @@ module mtn_psfp_gates
       .clock_i          (gate_clock),
       .second_tick_i    (second_tick),
       .step_take_i      (step_take),
+      .placing_i        (step_armed_q),
       .enable_i         (enable),
       .admin_i          (admin),
       .change_start_i   (change_start),
@@ -249,6 +251,7 @@ module mtn_psfp_gates
       .next_time_o      (next_time),
       .refill_o         (refill),
       .from_place_o     (from_place),
+      .placed_o         (placed),
       .shown_o          (shown),
       .index_o          (index),
       .previous_o       (previous),
@@ -680,7 +683,10 @@ module mtn_psfp_gates
                 clk_i, rst_ni)
   end
 
-  `MTN_ASSERT_NEVER(StepBeforePlaced, step_take && (|unit_busy), clk_i, rst_ni)
+  // Only a running gate must be placed. A step pending as reset ends can
+  // come at once, while the units still walk gates that are all disabled.
+  `MTN_ASSERT_NEVER(StepBeforePlaced, step_take && (|(enable & running & ~placed)), clk_i, rst_ni)
+  `MTN_COVER(StepWhileWalking, step_take && (|unit_busy), clk_i, rst_ni)
   `MTN_ASSERT_NEVER(TableToMissingGate, tbl_valid_i && (32'(tbl_gate_i) >= N_STREAM_GATES), clk_i,
                     rst_ni)
   `MTN_ASSERT_NEVER(OperWriteFromTable, tbl_valid_i && tbl_oper_i && tbl_write_i, clk_i, rst_ni)
