@@ -215,10 +215,11 @@ cases:
 * a change of any gate is in its first 300 cycles, or the remainder unit of
   changes is still busy with a cancelled one (up to 120 cycles after the
   cancel), because one change is prepared at a time,
-* the admin list length is 0 or above 8, the cycle time is below 32 ns, or
+* the admin list length is 0 or above 8, the cycle time is below 128 ns, or
   the extension is not below the cycle time,
-* at the acceptance, an entry inside the cycle lasts less than 32 ns
-  (``CONFIG_PENDING`` then falls).
+* at the acceptance, an entry inside the cycle lasts less than 128 ns, the
+  last one counted up to the end of the cycle (``CONFIG_PENDING`` then
+  falls).
 
 A time step that becomes pending during the first 300 cycles cancels the
 change and raises the event.
@@ -236,8 +237,8 @@ oper list, and nothing when no list runs and the change is not yet due. Every
 cycle of the old list after a step counts as starting after the acceptance
 time. The placed entry is taken at the step edge, so it is shown from the
 first cycle after the step. The entry after it is refilled after the step,
-so a change that comes less than 128 ns after P can land up to
-``N_STREAM_GATES`` + 7 cycles late.
+so a change that comes less than 128 ns after P can land late by the
+refill bound below (44 cycles in the cell switch).
 
 The engine has one remainder unit for each pair of gates (``N_STREAM_GATES``
 / 2 units) besides the one for changes. A unit finds the position of its two
@@ -293,20 +294,22 @@ Shortest intervals
 
    * - Interval
      - Rule
-   * - 32 ns
-     - shortest entry accepted in a list
    * - 128 ns
-     - every change lands within one core cycle when every entry of every
-       gate lasts at least this long
+     - shortest entry accepted in a list, and every change lands within one
+       core cycle of its time
    * - 20 us
      - every frame is judged by the state at its SFD time
 
 The 128 ns cover the refill rate. The engine refills one gate per cycle,
-round robin among the gates that ask, and a refill ends at most 7 cycles
-after the change that asked for it. When every
-gate changes in one cycle the last refill ends ``N_STREAM_GATES`` + 7 cycles
-later (39 cycles, 108 ns, in the cell switch). An entry shorter than 128 ns
-still runs, and its end can land late by the refills ahead of it.
+round robin among the gates that ask, except in the reserved cycles of the
+list engine, and a refill ends at most 7 cycles after the cycle that grants
+it. When every gate changes in one cycle the last refill ends
+``N_STREAM_GATES`` + ceil(``N_STREAM_GATES`` / 7) + 7 cycles later (44
+cycles, 122 ns, in the cell switch, and 17 cycles in the drive bridge).
+
+Shorter entries are refused because the refills alone would then take every
+engine cycle. With twelve or more gates at 32 ns entries, placements,
+acceptances and table reads would never run.
 
 Error closes
 ^^^^^^^^^^^^
@@ -327,7 +330,9 @@ List engine
 
 The engine takes one operation per cycle, in this order of priority: a
 refill, a step placement (context read or entry choice), an acceptance of a
-change, a table access of an oper list. Refills and acceptances run through
+change, a table access of an oper list. One cycle in eight is reserved for
+the others: in it a placement, an acceptance or a table access that asks
+goes ahead of the refills, in the same order among themselves. Refills and acceptances run through
 a pipeline of five stages, and no two of them for one gate are in it at
 once. A step edge drops the refills in flight, which are asked again from
 the placed position. RAMs sit behind

@@ -83,7 +83,9 @@ module mtn_psfp_gate_engine
   // GRANT
   // Refills come first, then the placement units, then an acceptance and
   // last a table read. A gate with an operation in flight that writes its
-  // state gets no other one.
+  // state gets no other one. One cycle in GATE_RESERVE_CYCLES goes to the
+  // others when one asks, so that short entries on every gate cannot starve
+  // them.
   logic       [N_STREAM_GATES-1:0] busy_q;
   logic                            tbl_pending_q;  // the table read is in the pipeline
   logic       [N_STREAM_GATES-1:0] refill_ask;
@@ -94,6 +96,16 @@ module mtn_psfp_gate_engine
   logic                            grant_bank;
 
   assign refill_ask = refill_i & ~busy_q;
+
+  localparam int unsigned RESERVE_W = $clog2(GATE_RESERVE_CYCLES);
+  logic [RESERVE_W-1:0] reserve_q;
+  logic                 reserved;
+  assign reserved = (reserve_q == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) reserve_q <= '0;
+    else reserve_q <= reserve_q + 1'b1;
+  end
 
   // Refills go round robin, so a gate that asks again at once, because its
   // entry came late, waits for every other gate that asks.
@@ -126,15 +138,17 @@ module mtn_psfp_gate_engine
       grant_op    = ENGINE_TABLE;
       grant_gate  = tbl_gate_i;
     end
-    for (int unsigned g = N_STREAM_GATES; g > 0; g--) begin
-      if (refill_ask[g-1]) begin
-        grant_valid = 1'b1;
-        grant_op    = ENGINE_REFILL;
-        grant_gate  = GATE_W'(g - 1);
+    if (!(reserved && grant_valid)) begin
+      for (int unsigned g = N_STREAM_GATES; g > 0; g--) begin
+        if (refill_ask[g-1]) begin
+          grant_valid = 1'b1;
+          grant_op    = ENGINE_REFILL;
+          grant_gate  = GATE_W'(g - 1);
+        end
       end
-    end
-    for (int unsigned g = N_STREAM_GATES; g > 0; g--) begin
-      if (refill_upper[g-1]) grant_gate = GATE_W'(g - 1);
+      for (int unsigned g = N_STREAM_GATES; g > 0; g--) begin
+        if (refill_upper[g-1]) grant_gate = GATE_W'(g - 1);
+      end
     end
     if (grant_valid && ((grant_op == ENGINE_STEP_LOAD) || (grant_op == ENGINE_PLACE))) begin
       unit_grant_o[grant_unit] = 1'b1;
@@ -689,6 +703,8 @@ module mtn_psfp_gate_engine
       clk_i, rst_ni)
   `MTN_ASSERT(UnitGrantOneHot, $onehot0(unit_grant_o), clk_i, rst_ni)
   `MTN_COVER(AllGatesAsking, &refill_i, clk_i, rst_ni)
+  `MTN_COVER(RefillYields, reserved && grant_valid && (grant_op != ENGINE_REFILL) && (|refill_ask),
+             clk_i, rst_ni)
   `MTN_COVER(OldListCut, e4_to_new, clk_i, rst_ni)
 
 endmodule

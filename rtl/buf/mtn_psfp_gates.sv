@@ -674,7 +674,8 @@ module mtn_psfp_gates
   // INVARIANTS
   // Outside the step lead a running gate always holds its prefetched entry,
   // but for the refills that the engine serves after each change.
-  localparam int unsigned REFILL_BOUND = N_STREAM_GATES + GATE_REFILL_CYCLES;
+  localparam int unsigned REFILL_BOUND = N_STREAM_GATES + GATE_REFILL_CYCLES +
+      (N_STREAM_GATES + GATE_RESERVE_CYCLES - 2) / (GATE_RESERVE_CYCLES - 1);
 
   for (genvar g = 0; g < N_STREAM_GATES; g++) begin : g_check
     `MTN_ASSERT(PrefetchRefilled,

@@ -87,9 +87,10 @@ package mtn_psfp_pkg;
   // SHARED GATE ENGINE
   localparam int unsigned GATE_LENGTH_W = $clog2(GATE_ENTRIES + 1);
   localparam int unsigned GATE_BANKS = 2;  // oper banks per gate
-  localparam int unsigned GATE_MIN_NS = 32;  // shortest entry of a list
+  localparam int unsigned GATE_MIN_NS = 128;  // shortest entry of a list
   localparam int unsigned GATE_SKIP_NS = 128;  // old entries cut shorter than this are skipped
   localparam int unsigned GATE_REFILL_CYCLES = 7;  // from a change to its refilled entry
+  localparam int unsigned GATE_RESERVE_CYCLES = 8;  // one engine cycle in these is not a refill's
   localparam int unsigned GATE_ACCEPT_CYCLES = 300;
   localparam int unsigned LAST_CHANGE_SEC_W = 3;  // seconds bits kept of the last change
 
