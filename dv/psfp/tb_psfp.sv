@@ -1180,18 +1180,65 @@ module tb_psfp #(
   endtask
 
   // Entries near the engine's minimum interval
+  // Ask for a change of gate g and wait past its acceptance, for a change
+  // that must be refused
+  task automatic refused_change(input int unsigned g, input string what);
+    logic [31:0] value;
+    reg_write(EVENTS, 32'hF);
+    write_gate_list(g);
+    write_gate_control(g);
+    reg_write(gate_reg(g, G_CYCLE), 32'(gates[g].cycle_ns));
+    reg_write(gate_reg(g, G_EXTENSION), 32'd0);
+    reg_write(gate_reg(g, G_BASE_NS), 32'(now_ns() % 1_000_000_000));
+    reg_write(gate_reg(g, G_BASE_SEC_LO), 32'(now_ns() / 1_000_000_000));
+    reg_write(gate_reg(g, G_BASE_SEC_HI), 32'd0);
+    reg_write(gate_reg(g, G_COMMAND), 32'h1);
+    idle(400);
+    reg_read(gate_reg(g, G_STATUS), value);
+    if (value[1:0] !== 2'b00) begin
+      $error("gate %0d with %s: STATUS 0x%0h, change not refused", g, what, value);
+      errors++;
+    end
+    reg_read(EVENTS, value);
+    if (value[3] !== 1'b1) begin
+      $error("gate %0d with %s: refused change raised no event, EVENTS 0x%0h", g, what, value);
+      errors++;
+    end
+  endtask
+
+  // cycles from a table command to its answer, with refills on every gate
+  localparam longint unsigned TABLE_UNDER_REFILLS = 40;
+
+  // SHORTEST ENTRIES
+  // Entries below 128 ns are refused, the last one counted to the end of its
+  // cycle, and entries of 128 ns run.
   task automatic test_gate_short();
     int unsigned streams[$];
-    $display("short stream gate entries");
+    $display("shortest stream gate entries");
+    clear_gate(0);
+    gates[0].enable   = 1'b1;
+    gates[0].length   = 3;
+    gates[0].cycle_ns = 600;
+    gates[0].list[0]  = '{open: 1, ipv_valid: 1, ipv: 6, octet_max: 0, interval: 200};
+    gates[0].list[1]  = '{open: 0, ipv_valid: 0, ipv: 0, octet_max: 0, interval: 127};
+    gates[0].list[2]  = '{open: 1, ipv_valid: 0, ipv: 0, octet_max: 0, interval: 273};
+    refused_change(0, "a 127 ns entry");
+    gates[0].list[1].interval = 200;
+    gates[0].cycle_ns = 527;
+    refused_change(0, "a last entry cut to 127 ns");
+    gates[0].cycle_ns = 127;
+    gates[0].length = 1;
+    refused_change(0, "a 127 ns cycle");
+
     clear_gate(0);
     gates[0].enable   = 1'b1;
     gates[0].length   = 5;
-    gates[0].cycle_ns = 300;
-    gates[0].list[0]  = '{open: 1, ipv_valid: 1, ipv: 6, octet_max: 0, interval: 40};
-    gates[0].list[1]  = '{open: 0, ipv_valid: 0, ipv: 0, octet_max: 0, interval: 35};
-    gates[0].list[2]  = '{open: 1, ipv_valid: 1, ipv: 1, octet_max: 150, interval: 50};
-    gates[0].list[3]  = '{open: 1, ipv_valid: 0, ipv: 0, octet_max: 0, interval: 33};
-    gates[0].list[4]  = '{open: 0, ipv_valid: 0, ipv: 0, octet_max: 0, interval: 100};
+    gates[0].cycle_ns = 660;
+    gates[0].list[0]  = '{open: 1, ipv_valid: 1, ipv: 6, octet_max: 0, interval: 128};
+    gates[0].list[1]  = '{open: 0, ipv_valid: 0, ipv: 0, octet_max: 0, interval: 130};
+    gates[0].list[2]  = '{open: 1, ipv_valid: 1, ipv: 1, octet_max: 150, interval: 140};
+    gates[0].list[3]  = '{open: 1, ipv_valid: 0, ipv: 0, octet_max: 0, interval: 128};
+    gates[0].list[4]  = '{open: 0, ipv_valid: 0, ipv: 0, octet_max: 0, interval: 200};
     for (int unsigned s = 40; s < 42; s++) begin
       clear_filter(s);
       filters[s].gate = 0;
@@ -1204,6 +1251,94 @@ module tb_psfp #(
     gate_traffic(400, streams, 30, 120);
     drain();
     for (int unsigned s = 40; s < 42; s++) check_filter(s);
+  endtask
+
+  // Every gate at 128 ns entries, all changing in the same cycle. The error
+  // closes are cleared too, because disabling a gate keeps them.
+  task automatic test_gate_busy();
+    int unsigned watched[$];
+    longint unsigned base;
+    longint unsigned longest;
+    tbl_rsp_t rsp;
+    logic [31:0] value;
+    $display("every stream gate at 128 ns entries");
+    for (int unsigned g = 0; g < N_GATES; g++) begin
+      clear_gate(g);
+      write_gate_control(g);
+      reg_write(gate_reg(g, G_COMMAND), 32'h6);
+      gates[g].enable = 1'b1;
+      gates[g].length = 8;
+      gates[g].cycle_ns = 1024;
+      for (int unsigned k = 0; k < 8; k++) begin
+        gates[g].list[k] = '{open: (k + g) % 2, ipv_valid: 1, ipv: k, octet_max: 0, interval: 128};
+      end
+      write_gate_list(g);
+      write_gate_control(g);
+      watched.push_back(g);
+    end
+    base = now_ns() + longint'(N_GATES) * 900 + 10_000;
+    base = base - (base % 1024);
+    for (int unsigned g = 0; g < N_GATES; g++) begin
+      reg_write(gate_reg(g, G_CYCLE), 32'(gates[g].cycle_ns));
+      reg_write(gate_reg(g, G_EXTENSION), 32'd0);
+      reg_write(gate_reg(g, G_BASE_NS), 32'(base % 1_000_000_000));
+      reg_write(gate_reg(g, G_BASE_SEC_LO), 32'(base / 1_000_000_000));
+      reg_write(gate_reg(g, G_BASE_SEC_HI), 32'd0);
+      reg_write(gate_reg(g, G_COMMAND), 32'h1);
+      idle(310);
+    end
+    for (int unsigned g = 0; g < N_GATES; g++) begin
+      reg_read(gate_reg(g, G_STATUS), value);
+      if (value[1:0] !== 2'b10) begin
+        $error("gate %0d at 128 ns entries: STATUS 0x%0h before the change time", g, value);
+        errors++;
+      end
+      gates[g].running = 1'b1;
+      gates[g].origin = base;
+    end
+    while (time_ns < base + 2_000) @(negedge clk);
+    watch_changes(watched, 200);
+
+    // an oper read of every gate, and a change accepted, while all refill
+    longest = 0;
+    for (int unsigned g = 0; g < N_GATES; g++) begin
+      longint unsigned asked;
+      asked = cycle;
+      table_cmd(TABLE_GATE, TBL_OP_READ, (g << 5) | 16 | (g % 8), '0, rsp);
+      if (cycle - asked > longest) longest = cycle - asked;
+      if ((rsp.status != TBL_OK) || (rsp.data[63:32] != 128) ||
+          (rsp.data[127:96] != 32'(128 * (g % 8)))) begin
+        $error("gate %0d oper entry %0d under refills: status %0d interval %0d start %0d", g,
+               g % 8, rsp.status, rsp.data[63:32], rsp.data[127:96]);
+        errors++;
+      end
+    end
+    $display("oper reads under refills answered in at most %0d cycles", longest);
+    if (longest > TABLE_UNDER_REFILLS) begin
+      $error("an oper read under refills took %0d cycles", longest);
+      errors++;
+    end
+    clear_gate(N_GATES - 1);
+    write_gate_control(N_GATES - 1);
+    gates[N_GATES-1].enable = 1'b1;
+    gates[N_GATES-1].cycle_ns = 1024;
+    gates[N_GATES-1].length = 7;
+    gates[N_GATES-1].list[0] = '{open: 1, ipv_valid: 0, ipv: 0, octet_max: 0, interval: 256};
+    for (int unsigned k = 1; k < 7; k++) begin
+      gates[N_GATES-1].list[k] = '{open: k % 2, ipv_valid: 1, ipv: k, octet_max: 0, interval: 128};
+    end
+    write_gate_list(N_GATES - 1);
+    write_gate_control(N_GATES - 1);
+    start_gate(N_GATES - 1, base);
+    watch_changes(watched, 200);
+
+    // a step placed inside its lead while every gate refills
+    step_watched(watched, 1'b0, 1_000_037);
+    step_watched(watched, 1'b1, 777_001);
+    for (int unsigned g = 0; g < N_GATES; g++) begin
+      clear_gate(g);
+      write_gate_control(g);
+    end
   endtask
 
   task automatic test_gate_errors();
@@ -1804,6 +1939,7 @@ module tb_psfp #(
     test_gate_steps();
     test_random(3000);
     test_counter_clear(30);
+    test_gate_busy();
     test_reset();
 
     $display(
