@@ -224,8 +224,15 @@ cases:
 A time step that becomes pending during the first 300 cycles cancels the
 change and raises the event.
 
-An old entry that Tc would cut to less than 128 ns is skipped, and the entry
-before it holds until Tc. The new list's entry 0 is taken at Tc exactly.
+An old entry that Tc would cut is skipped, and the entry before it holds
+until Tc, when the entry would start less than 128 ns before Tc, or less
+than 20 us before Tc where its interval is 20 us or more. So a list whose
+entries all last the shortest stream gate interval of 20 us keeps every
+frame judged by the state at its SFD across a change (see judging a frame).
+The rule acts on entries that start after the acceptance, and an entry
+already in force then is cut at Tc whatever its length. Software that needs
+the rule for every entry asks for a Tc at least 21 us after the
+``ConfigChange`` write. The new list's entry 0 is taken at Tc exactly.
 
 Time steps
 ^^^^^^^^^^
@@ -269,12 +276,20 @@ three bits of its seconds), the state before it and that state's octets
 left. A change is every start of an entry, the first entry of a new list
 and every time step (taken at P, also where the state stays the same). A
 frame is judged by the previous state when its SFD time is before L, and by
-the current state otherwise. A frame whose timestamp carries another step
-epoch than the master time counts as before L. The previous state is
+the current state otherwise. The previous state is
 forgotten at the second boundary of the master time after the next one
 (between 1 s and 2 s after the change), and from then on every frame is
 judged by the current state. With no oper list running, a frame is judged by
 the admin state.
+
+While an oper list runs, a frame whose timestamp carries another step epoch
+than the master time is judged by the state that the gate showed at its
+last step edge, with that state's octets left, however many changes came
+after the step. Every enabled gate keeps that state from the step edge
+until the next step or until it is disabled. A gate placed just before the
+end of an entry thus still judges a frame of the old epoch by the state at
+its SFD. A gate that has not seen a step since it was enabled judges such a
+frame by its previous state.
 
 A frame charges the octets left of the entry that judged it, and the error
 closes below are set by what that state shows. The outcome does not depend

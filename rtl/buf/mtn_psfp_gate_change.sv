@@ -99,6 +99,8 @@ module mtn_psfp_gate_change
   logic                     [             35:0] early_diff_q;
   logic                                         early_stage_q;
   psfp_time_t                                   early_q;
+  logic                     [             35:0] far_diff_q;
+  psfp_time_t                                   far_q;
   logic                                         refuse_q;
   logic                                         start_q;
 
@@ -156,6 +158,7 @@ module mtn_psfp_gate_change
   assign pending_data = '{
           change: change_q,
           change_early: early_q,
+          change_far: far_q,
           accept: accept_q,
           first: admin_q[0].state
       };
@@ -188,6 +191,8 @@ module mtn_psfp_gate_change
       early_diff_q  <= '0;
       early_stage_q <= 1'b0;
       early_q       <= '0;
+      far_diff_q    <= '0;
+      far_q         <= '0;
       refuse_q      <= 1'b0;
       start_q       <= 1'b0;
     end else begin
@@ -268,12 +273,23 @@ module mtn_psfp_gate_change
         CHANGE_EARLY: begin
           early_stage_q <= 1'b1;
           early_diff_q  <= mtn_gate_pkg::back_diff(change_q.ns, 33'(GATE_SKIP_NS));
+          far_diff_q    <= mtn_gate_pkg::back_diff(change_q.ns, 33'(GATE_JUDGE_NS));
           if (early_stage_q) begin
             early_q <= mtn_gate_pkg::back_apply(
                 change_q.sec,
                 early_diff_q,
                 mtn_gate_pkg::back_seconds(
                     early_diff_q
+                ),
+                (mtn_pkg::SEC_W - 4)'(mtn_gate_pkg::sub_wide(
+                    mtn_gate_pkg::ADD_W'(change_q.sec[mtn_pkg::SEC_W-1:4]),
+                    mtn_gate_pkg::ADD_W'(1)))
+            );
+            far_q <= mtn_gate_pkg::back_apply(
+                change_q.sec,
+                far_diff_q,
+                mtn_gate_pkg::back_seconds(
+                    far_diff_q
                 ),
                 (mtn_pkg::SEC_W - 4)'(mtn_gate_pkg::sub_wide(
                     mtn_gate_pkg::ADD_W'(change_q.sec[mtn_pkg::SEC_W-1:4]),

@@ -26,6 +26,7 @@ module mtn_psfp_gate_engine
     input logic       [N_STREAM_GATES-1:0] bank_i,
     input logic       [N_STREAM_GATES-1:0] next_valid_i,
     input psfp_time_t [N_STREAM_GATES-1:0] next_time_i,
+    input logic       [N_STREAM_GATES-1:0] next_long_i,  // the prefetched entry lasts 20 us or more
 
     // step placement units
     input  logic            [N_UNITS-1:0]             unit_valid_i,
@@ -71,6 +72,7 @@ module mtn_psfp_gate_engine
     output logic        [ENTRY_W-1:0] load_index_o,
     output psfp_time_t                load_time_o,
     output logic                      load_first_new_o,
+    output logic                      load_long_o,
     output logic                      accept_done_o,
     output logic        [ GATE_W-1:0] accept_gate_o,
     output logic                      place_valid_o,
@@ -290,6 +292,7 @@ module mtn_psfp_gate_engine
   gate_oper_entry_t        e1_next_entry;
   logic             [32:0] e1_offset;
   logic             [32:0] e1_extended;
+  logic                    e1_long;
 
   always_comb begin
     e1_taken = position_rdata;
@@ -306,6 +309,8 @@ module mtn_psfp_gate_engine
     e1_inside     = (32'(e1_following) < 32'(slot_rdata.length)) && (e1_following < 4'(GATE_ENTRIES))
         && (e1_next_entry.offset < slot_rdata.cycle);
     e1_offset = e1_inside ? 33'(e1_next_entry.offset) : 33'(slot_rdata.cycle);
+    e1_long = e1_inside ? (e1_next_entry.interval >= 32'(GATE_JUDGE_NS)) :
+        (oper_rdata[0].interval >= 32'(GATE_JUDGE_NS));
     e1_extended = 33'(slot_rdata.cycle) + 33'(slot_rdata.extension);
   end
 
@@ -512,6 +517,7 @@ module mtn_psfp_gate_engine
   psfp_time_t                  e2_start_q;
   logic          [       32:0] e2_offset_q;
   logic          [       32:0] e2_extended_q;
+  logic                        e2_long_q;
 
   logic                        e1_keep;
   assign e1_keep = e1_valid_q && ((e1_op_q == ENGINE_REFILL) || (e1_op_q == ENGINE_ACCEPT)) &&
@@ -535,6 +541,7 @@ module mtn_psfp_gate_engine
     e2_start_q        <= e1_taken.start;
     e2_offset_q       <= e1_offset;
     e2_extended_q     <= e1_extended;
+    e2_long_q         <= e1_long;
   end
 
   // STAGE 3: carries
@@ -551,6 +558,7 @@ module mtn_psfp_gate_engine
   psfp_time_t                            e3_start_q;
   mtn_gate_pkg::time_sum_t               e3_next_sum_q;
   mtn_gate_pkg::time_sum_t               e3_extended_sum_q;
+  logic                                  e3_long_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) e3_valid_q <= 1'b0;
@@ -570,6 +578,7 @@ module mtn_psfp_gate_engine
     e3_start_q        <= e2_start_q;
     e3_next_sum_q     <= mtn_gate_pkg::time_sum(e2_start_q, e2_offset_q);
     e3_extended_sum_q <= mtn_gate_pkg::time_sum(e2_start_q, e2_extended_q);
+    e3_long_q         <= e2_long_q;
   end
 
   // STAGE 4: compares and write-back
@@ -587,6 +596,8 @@ module mtn_psfp_gate_engine
   psfp_time_t                  e4_next_q;
   psfp_time_t                  e4_extended_q;
   psfp_time_t                  e4_prefetched_q;  // the gate's next entry, for an acceptance
+  logic                        e4_long_q;
+  logic                        e4_prefetched_long_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) e4_valid_q <= 1'b0;
@@ -607,10 +618,13 @@ module mtn_psfp_gate_engine
     e4_next_q         <= mtn_gate_pkg::time_carry(e3_next_sum_q);
     e4_extended_q     <= mtn_gate_pkg::time_carry(e3_extended_sum_q);
     e4_prefetched_q   <= next_time_i[e3_gate_q];
+    e4_long_q         <= e3_long_q;
+    e4_prefetched_long_q <= next_long_i[e3_gate_q];
   end
 
   // The old list ends at the change time when the next entry would start
-  // less than GATE_SKIP_NS before it or later, or when its cycle ends and
+  // less than GATE_SKIP_NS before it or later, or less than GATE_JUDGE_NS
+  // before it for an entry at least that long, or when its cycle ends and
   // the extension reaches the change time. An acceptance replaces the
   // prefetched entry by the same rule, or at once when no list runs.
   logic e4_refill;
@@ -624,19 +638,24 @@ module mtn_psfp_gate_engine
   assign e4_accept = e4_valid_q && (e4_op_q == ENGINE_ACCEPT);
   assign e4_cut = e4_pending_q && (!mtn_gate_pkg::time_ge(
       e4_change_q.change_early, e4_next_q
-  ) || (!e4_inside_q && e4_after_accept_q && mtn_gate_pkg::time_ge(
+  ) || (e4_long_q && !mtn_gate_pkg::time_ge(
+      e4_change_q.change_far, e4_next_q
+  )) || (!e4_inside_q && e4_after_accept_q && mtn_gate_pkg::time_ge(
       e4_extended_q, e4_change_q.change
   )));
   assign e4_to_new = e4_refill && e4_cut;
-  assign e4_replace = e4_accept && (!running_i[e4_gate_q] || (next_valid_i[e4_gate_q] && !mtn_gate_pkg::time_ge(
+  assign e4_replace = e4_accept && (!running_i[e4_gate_q] || (next_valid_i[e4_gate_q] && (!mtn_gate_pkg::time_ge(
       e4_change_q.change_early, e4_prefetched_q
-  )));
+  ) || (e4_prefetched_long_q && !mtn_gate_pkg::time_ge(
+      e4_change_q.change_far, e4_prefetched_q
+  )))));
   assign e4_wrap_late = !e4_pending_q || mtn_gate_pkg::time_ge(e4_next_q, e4_change_q.accept);
 
   always_comb begin
     load_valid_o     = e4_refill || e4_replace;
     load_gate_o      = e4_gate_q;
     load_first_new_o = e4_to_new || e4_replace;
+    load_long_o      = !(e4_to_new || e4_replace) && e4_long_q;
     position_we      = load_valid_o;
     position_waddr   = e4_gate_q;
     if (e4_to_new || e4_replace) begin
@@ -689,7 +708,8 @@ module mtn_psfp_gate_engine
   end
 
   logic unused_bits;
-  assign unused_bits = ^{e1_accept_q.accept, e1_accept_q.change_early, e1_taken.first_new,
+  assign unused_bits = ^{e1_accept_q.accept, e1_accept_q.change_early, e1_accept_q.change_far,
+      e1_taken.first_new,
       e1_next_entry.interval, e1_next_entry.offset, e1_chosen.extension, e1_chosen.length,
       e1_placed_slot.origin, e1_placed_slot.factor};
 

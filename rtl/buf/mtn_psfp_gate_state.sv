@@ -35,6 +35,7 @@ module mtn_psfp_gate_state
     input logic        [ENTRY_W-1:0] load_index_i,
     input psfp_time_t                load_time_i,
     input logic                      load_first_new_i,
+    input logic                      load_long_i,
     input logic                      accept_valid_i,
     input logic        [ GATE_W-1:0] accept_gate_i,
     input logic                      place_valid_i,
@@ -47,6 +48,7 @@ module mtn_psfp_gate_state
     input logic                charge_valid_i,
     input logic [  GATE_W-1:0] charge_gate_i,
     input logic                charge_previous_i,
+    input logic                charge_step_i,
     input logic [OCTETS_W-1:0] charge_octets_i,
 
     output logic          [N_STREAM_GATES-1:0]               running_o,
@@ -55,6 +57,7 @@ module mtn_psfp_gate_state
     output logic          [N_STREAM_GATES-1:0]               bank_o,
     output logic          [N_STREAM_GATES-1:0]               next_valid_o,
     output psfp_time_t    [N_STREAM_GATES-1:0]               next_time_o,
+    output logic          [N_STREAM_GATES-1:0]               next_long_o,
     output logic          [N_STREAM_GATES-1:0]               refill_o,
     output logic          [N_STREAM_GATES-1:0]               from_place_o,
     output logic          [N_STREAM_GATES-1:0]               placed_o,
@@ -64,7 +67,10 @@ module mtn_psfp_gate_state
     output logic          [N_STREAM_GATES-1:0]               previous_valid_o,
     output gate_instant_t [N_STREAM_GATES-1:0]               last_change_o,
     output logic          [N_STREAM_GATES-1:0][OCTETS_W-1:0] left_o,
-    output logic          [N_STREAM_GATES-1:0][OCTETS_W-1:0] previous_left_o
+    output logic          [N_STREAM_GATES-1:0][OCTETS_W-1:0] previous_left_o,
+    output logic          [N_STREAM_GATES-1:0]               stepped_o,
+    output gate_state_t   [N_STREAM_GATES-1:0]               step_state_o,
+    output logic          [N_STREAM_GATES-1:0][OCTETS_W-1:0] step_left_o
 );
 
   localparam int unsigned AGE_W = 2;
@@ -83,6 +89,11 @@ module mtn_psfp_gate_state
     logic                         bank_q;
     logic                         next_valid_q;
     logic                         next_new_q;
+    logic                         next_long_q;
+    logic                         stepped_q;  // the state at the last step edge is kept
+    gate_state_t                  step_state_q;
+    logic          [OCTETS_W-1:0] step_left_q;
+    logic          [OCTETS_W-1:0] step_charged;
     gate_state_t                  next_q;
     logic          [ ENTRY_W-1:0] next_index_q;
     psfp_time_t                   next_time_q;
@@ -120,9 +131,11 @@ module mtn_psfp_gate_state
     );
 
     assign charged = charge_valid_i && (charge_gate_i == GATE_W'(g));
-    assign left_charged = (charged && !charge_previous_i) ? left_q - charge_octets_i : left_q;
+    assign left_charged = (charged && !charge_previous_i && !charge_step_i) ?
+        left_q - charge_octets_i : left_q;
     assign previous_charged = (charged && charge_previous_i) ? previous_left_q - charge_octets_i :
         previous_left_q;
+    assign step_charged = (charged && charge_step_i) ? step_left_q - charge_octets_i : step_left_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -132,6 +145,10 @@ module mtn_psfp_gate_state
         bank_q          <= 1'b0;
         next_valid_q    <= 1'b0;
         next_new_q      <= 1'b0;
+        next_long_q     <= 1'b0;
+        stepped_q       <= 1'b0;
+        step_state_q    <= '0;
+        step_left_q     <= '0;
         next_q          <= '0;
         next_index_q    <= '0;
         next_time_q     <= '0;
@@ -150,6 +167,7 @@ module mtn_psfp_gate_state
       end else begin
         left_q          <= left_charged;
         previous_left_q <= previous_charged;
+        step_left_q     <= step_charged;
         if (second_tick_i && (age_q != AGE_FORGOTTEN)) age_q <= age_q + 1'b1;
 
         if (!enable_i[g]) begin
@@ -159,6 +177,7 @@ module mtn_psfp_gate_state
           next_valid_q   <= 1'b0;
           shadow_valid_q <= 1'b0;
           from_place_q   <= 1'b0;
+          stepped_q      <= 1'b0;
         end else begin
           // CHANGE REQUESTS
           if (change_start_i && (change_gate_i == GATE_W'(g))) pending_q <= 1'b1;
@@ -168,6 +187,7 @@ module mtn_psfp_gate_state
           if (load_valid_i && (load_gate_i == GATE_W'(g))) begin
             next_valid_q <= 1'b1;
             next_new_q   <= load_first_new_i;
+            next_long_q  <= load_long_i;
             next_q       <= load_state_i;
             next_index_q <= load_index_i;
             next_time_q  <= load_time_i;
@@ -206,6 +226,9 @@ module mtn_psfp_gate_state
           if (step_take_i) begin
             previous_q      <= shown;
             previous_left_q <= left_charged;
+            stepped_q       <= 1'b1;
+            step_state_q    <= shown;
+            step_left_q     <= left_charged;
             last_q          <= step_instant;
             age_q           <= '0;
             shadow_valid_q  <= 1'b0;
@@ -235,6 +258,10 @@ module mtn_psfp_gate_state
     assign bank_o[g]           = bank_q;
     assign next_valid_o[g]     = next_valid_q;
     assign next_time_o[g]      = next_time_q;
+    assign next_long_o[g]      = next_long_q;
+    assign stepped_o[g]        = stepped_q;
+    assign step_state_o[g]     = step_state_q;
+    assign step_left_o[g]      = step_left_q;
     assign refill_o[g]         = enable_i[g] && running_q && !next_valid_q;
     assign from_place_o[g]     = from_place_q;
     assign placed_o[g]         = shadow_valid_q;

@@ -184,6 +184,7 @@ module mtn_psfp_gates
   logic          [       ENTRY_W-1:0]               load_index;
   psfp_time_t                                       load_time;
   logic                                             load_first_new;
+  logic                                             load_long;
   logic                                             accept_done;
   logic          [        GATE_W-1:0]               accept_gate;
   logic                                             place_valid;
@@ -194,6 +195,7 @@ module mtn_psfp_gates
 
   logic                                             charge_valid;
   logic                                             charge_previous;
+  logic                                             charge_step;
 
   logic          [N_STREAM_GATES-1:0]               running;
   logic          [N_STREAM_GATES-1:0]               pending;
@@ -201,6 +203,10 @@ module mtn_psfp_gates
   logic          [N_STREAM_GATES-1:0]               bank;
   logic          [N_STREAM_GATES-1:0]               next_valid;
   psfp_time_t    [N_STREAM_GATES-1:0]               next_time;
+  logic          [N_STREAM_GATES-1:0]               next_long;
+  logic          [N_STREAM_GATES-1:0]               stepped;
+  gate_state_t   [N_STREAM_GATES-1:0]               step_state;
+  logic          [N_STREAM_GATES-1:0][OCTETS_W-1:0] step_left;
   logic          [N_STREAM_GATES-1:0]               refill;
   logic          [N_STREAM_GATES-1:0]               from_place;
   logic          [N_STREAM_GATES-1:0]               placed;
@@ -232,6 +238,7 @@ module mtn_psfp_gates
       .load_index_i     (load_index),
       .load_time_i      (load_time),
       .load_first_new_i (load_first_new),
+      .load_long_i      (load_long),
       .accept_valid_i   (accept_done),
       .accept_gate_i    (accept_gate),
       .place_valid_i    (place_valid),
@@ -242,6 +249,7 @@ module mtn_psfp_gates
       .charge_valid_i   (charge_valid),
       .charge_gate_i    (check_gate_i),
       .charge_previous_i(charge_previous),
+      .charge_step_i    (charge_step),
       .charge_octets_i  (OCTETS_W'(check_sdu_i)),
       .running_o        (running),
       .pending_o        (pending),
@@ -249,6 +257,7 @@ module mtn_psfp_gates
       .bank_o           (bank),
       .next_valid_o     (next_valid),
       .next_time_o      (next_time),
+      .next_long_o      (next_long),
       .refill_o         (refill),
       .from_place_o     (from_place),
       .placed_o         (placed),
@@ -258,7 +267,10 @@ module mtn_psfp_gates
       .previous_valid_o (previous_valid),
       .last_change_o    (last_change),
       .left_o           (left),
-      .previous_left_o  (previous_left)
+      .previous_left_o  (previous_left),
+      .stepped_o        (stepped),
+      .step_state_o     (step_state),
+      .step_left_o      (step_left)
   );
 
   // CONFIGURATION CHANGES
@@ -390,6 +402,7 @@ module mtn_psfp_gates
       .bank_i            (bank),
       .next_valid_i      (next_valid),
       .next_time_i       (next_time),
+      .next_long_i       (next_long),
       .unit_valid_i      (unit_valid),
       .unit_op_i         (unit_op),
       .unit_gate_i       (unit_gate),
@@ -425,6 +438,7 @@ module mtn_psfp_gates
       .load_index_o      (load_index),
       .load_time_o       (load_time),
       .load_first_new_o  (load_first_new),
+      .load_long_o       (load_long),
       .accept_done_o     (accept_done),
       .accept_gate_o     (accept_gate),
       .place_valid_o     (place_valid),
@@ -519,9 +533,11 @@ module mtn_psfp_gates
   gate_instant_t check_last;
   logic [LAST_CHANGE_SEC_W-1:0] check_seconds;
   logic check_earlier;
+  logic check_other_epoch;
   logic check_before;
   logic check_enabled;
   logic check_previous;
+  logic check_step;
   gate_state_t check_state;
   logic check_limited;
   logic check_over;
@@ -535,16 +551,23 @@ module mtn_psfp_gates
   assign check_seconds = check_ts_i.sec[LAST_CHANGE_SEC_W-1:0] - check_last.sec;
   assign check_earlier = (check_seconds == '0) ? (check_ts_i.ns < check_last.ns) :
       check_seconds[LAST_CHANGE_SEC_W-1];
-  assign check_before = previous_valid[check_gate_i] &&
-      ((check_ts_i.epoch != time_bcast_i.now.epoch) || check_earlier);
+  assign check_other_epoch = (check_ts_i.epoch != time_bcast_i.now.epoch);
+  assign check_before = previous_valid[check_gate_i] && (check_other_epoch || check_earlier);
   assign check_enabled = enable[check_gate_i];
-  assign check_previous = check_enabled && running[check_gate_i] && check_before;
-  assign check_state = check_previous ? previous[check_gate_i] : shown[check_gate_i];
+  assign check_step = check_enabled && running[check_gate_i] && stepped[check_gate_i] &&
+      check_other_epoch;
+  assign check_previous = check_enabled && running[check_gate_i] && check_before && !check_step;
+  always_comb begin
+    if (check_step) check_state = step_state[check_gate_i];
+    else if (check_previous) check_state = previous[check_gate_i];
+    else check_state = shown[check_gate_i];
+  end
   assign check_open = check_state.open || !check_enabled;
   assign check_limited = check_enabled && (check_state.octet_max != '0);
   // Both octet compares are formed ahead of the choice of entry.
   assign check_over = check_limited &&
-      (check_previous ? (OCTETS_W'(check_sdu_i) > previous_left[check_gate_i]) :
+      (check_step ? (OCTETS_W'(check_sdu_i) > step_left[check_gate_i]) :
+       check_previous ? (OCTETS_W'(check_sdu_i) > previous_left[check_gate_i]) :
                         (OCTETS_W'(check_sdu_i) > left[check_gate_i]));
 
   assign check_fail_o = !check_open || closed_invalid_q[check_gate_i] ||
@@ -554,6 +577,7 @@ module mtn_psfp_gates
 
   assign charge_valid = check_valid_i && !check_fail_o && check_limited;
   assign charge_previous = check_previous;
+  assign charge_step = check_step;
 
   assign set_invalid = check_valid_i && !check_open && cfg_q[check_gate_i].invalid_rx_enable &&
       !closed_invalid_q[check_gate_i];
@@ -694,5 +718,6 @@ module mtn_psfp_gates
   `MTN_COVER(OctetLimitHit, check_valid_i && check_over, clk_i, rst_ni)
   `MTN_COVER(InvalidRxClose, set_invalid, clk_i, rst_ni)
   `MTN_COVER(JudgedByPrevious, check_valid_i && check_previous, clk_i, rst_ni)
+  `MTN_COVER(JudgedByStep, check_valid_i && check_step, clk_i, rst_ni)
 
 endmodule
