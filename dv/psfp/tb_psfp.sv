@@ -267,8 +267,9 @@ module tb_psfp #(
   endfunction
 
   // The state that judges a frame checked at t_check whose SFD was at ts:
-  // the state before the gate's last change when the SFD came before it or
-  // in another step epoch, and the current state otherwise
+  // the state at the last step edge when the SFD is of another step epoch,
+  // the state before the gate's last change when the SFD came before it,
+  // and the current state otherwise
   function automatic gate_view_t gate_judged(int unsigned g, longint unsigned t_check,
                                              longint unsigned ts, logic [EPOCH_W-1:0] ts_epoch);
     gate_view_t current;
@@ -276,6 +277,7 @@ module tb_psfp #(
     longint unsigned last_change;
     current = gate_at(g, t_check);
     if (!gates[g].enable || !gates[g].running || (t_check < gates[g].origin)) return current;
+    if (stepped && (ts_epoch != epoch)) return before_step[g];
     last_change = current.start;
     if (stepped && (step_point >= current.start)) begin
       last_change = step_point;
@@ -1253,6 +1255,169 @@ module tb_psfp #(
     for (int unsigned s = 40; s < 42; s++) check_filter(s);
   endtask
 
+  // Results collected since collect was set, against the state at each SFD
+  task automatic expect_collected(input bit open[$], input int unsigned ipv[$], input string what);
+    drain();
+    collect = 1'b0;
+    if (observed.size() != open.size()) begin
+      $error("%s: %0d results for %0d frames", what, observed.size(), open.size());
+      errors++;
+    end
+    foreach (observed[i]) begin
+      if (i >= open.size()) break;
+      if (open[i] ? ((observed[i].drop != DROP_NONE) || !observed[i].ipv_valid ||
+                     (observed[i].ipv != class_t'(ipv[i]))) :
+                    (observed[i].drop != DROP_STREAM_GATE)) begin
+        $error("%s: frame %0d drop %0d ipv %0b/%0d, the state at its SFD is %s", what, i,
+               observed[i].drop, observed[i].ipv_valid, observed[i].ipv,
+               open[i] ? $sformatf("open with IPV %0d", ipv[i]) : "closed");
+        errors++;
+      end
+    end
+    observed.delete();
+  endtask
+
+  // CHANGE THAT CUTS AN ENTRY
+  // Entries of 30 us, and a change 10 us into the closed one. That entry is
+  // skipped, so frames whose SFD falls in the open entry before it, or in
+  // the 10 us that it would have run, are judged open, even when their
+  // request comes after the change.
+  task automatic test_gate_cut();
+    localparam int unsigned G = 6;
+    localparam int unsigned STREAM = 50;
+    longint unsigned closed_start;
+    longint unsigned change;
+    longint unsigned sfd[$];
+    bit open[$];
+    int unsigned ipv[$];
+    logic [31:0] value;
+    $display("a change 10 us into a 30 us entry");
+    clear_gate(G);
+    write_gate_control(G);
+    reg_write(gate_reg(G, G_COMMAND), 32'h6);
+    gates[G].enable = 1'b1;
+    gates[G].length = 2;
+    gates[G].cycle_ns = 60_000;
+    gates[G].list[0] = '{open: 1, ipv_valid: 1, ipv: 3, octet_max: 0, interval: 30_000};
+    gates[G].list[1] = '{open: 0, ipv_valid: 0, ipv: 0, octet_max: 0, interval: 30_000};
+    write_gate_list(G);
+    write_gate_control(G);
+    clear_filter(STREAM);
+    filters[STREAM].gate = G;
+    write_filter(STREAM, 1'b1);
+    start_gate(G, now_ns() - 1_000);
+    closed_start = gates[G].origin + 30_000;
+    while (closed_start < now_ns() + 30_000) closed_start += 60_000;
+    change = closed_start + 10_000;
+
+    // the new list from the change time on
+    gates[G].list[0] = '{open: 0, ipv_valid: 0, ipv: 0, octet_max: 0, interval: 25_000};
+    gates[G].list[1] = '{open: 1, ipv_valid: 1, ipv: 5, octet_max: 0, interval: 25_000};
+    write_gate_list(G);
+    reg_write(gate_reg(G, G_CYCLE), 32'd50_000);
+    reg_write(gate_reg(G, G_BASE_NS), 32'(change % 1_000_000_000));
+    reg_write(gate_reg(G, G_BASE_SEC_LO), 32'(change / 1_000_000_000));
+    reg_write(gate_reg(G, G_BASE_SEC_HI), 32'd0);
+    reg_write(gate_reg(G, G_COMMAND), 32'h1);
+
+    // SFDs in the open entry and in the skipped one
+    sfd = '{closed_start - 2_000, closed_start - 100, closed_start + 50, closed_start + 4_000};
+    drain();
+    observed.delete();
+    collect = 1'b1;
+    while (now_ns() < closed_start + 2_000) @(negedge clk);
+    reg_read(gate_reg(G, G_STATUS), value);
+    if (value[2] !== 1'b1) begin
+      $error("gate %0d closed 2 us after the start of an entry that the change skips", G);
+      errors++;
+    end
+    send_sfd(STREAM, 64, 1'b0, sfd[0], epoch);
+    open.push_back(1'b1);
+    ipv.push_back(3);
+    while (now_ns() < change + 300) @(negedge clk);
+    foreach (sfd[i]) begin
+      send_sfd(STREAM, 2000, 1'b0, sfd[i], epoch);
+      open.push_back(1'b1);
+      ipv.push_back(3);
+    end
+    while (now_ns() < change + 3_500) @(negedge clk);
+    foreach (sfd[i]) begin
+      send_sfd(STREAM, 1500, 1'b0, sfd[i], epoch);
+      open.push_back(1'b1);
+      ipv.push_back(3);
+    end
+    send_sfd(STREAM, 64, 1'b0, change + 100, epoch);
+    open.push_back(1'b0);
+    ipv.push_back(0);
+    expect_collected(open, ipv, "change into a 30 us entry");
+    clear_gate(G);
+    write_gate_control(G);
+  endtask
+
+  // STEP BEFORE AN ENTRY END
+  // Entries of 25 us. A step from the open entry places the gate 300 ns
+  // before the end of the closed one, so a second change follows at once.
+  // Frames of the old epoch are still judged by the state at their SFD.
+  task automatic test_gate_step_edge();
+    localparam int unsigned G = 7;
+    localparam int unsigned STREAM = 51;
+    longint unsigned position;
+    longint unsigned sfd[$];
+    logic [EPOCH_W-1:0] old_epoch;
+    bit open[$];
+    int unsigned ipv[$];
+    $display("a step to 300 ns before an entry end");
+    clear_gate(G);
+    write_gate_control(G);
+    reg_write(gate_reg(G, G_COMMAND), 32'h6);
+    gates[G].enable = 1'b1;
+    gates[G].length = 2;
+    gates[G].cycle_ns = 50_000;
+    gates[G].list[0] = '{open: 1, ipv_valid: 1, ipv: 2, octet_max: 0, interval: 25_000};
+    gates[G].list[1] = '{open: 0, ipv_valid: 0, ipv: 0, octet_max: 0, interval: 25_000};
+    write_gate_list(G);
+    write_gate_control(G);
+    clear_filter(STREAM);
+    filters[STREAM].gate = G;
+    write_filter(STREAM, 1'b1);
+    start_gate(G, now_ns() - 1_000);
+    for (int unsigned round = 0; round < 2; round++) begin
+      while (gate_at(G, now_ns()).entry != 0 || (now_ns() - gate_at(G, now_ns()).start) < 4_000 ||
+             (gate_at(G, now_ns()).finish < now_ns() + 6_000)) begin
+        @(negedge clk);
+      end
+      sfd = '{now_ns() - 3_000, now_ns() - 500};
+      old_epoch = epoch;
+      @(negedge clk);
+      step_at_ns = now_ns() + 1000;
+      position = (step_at_ns - gates[G].origin) % 50_000;
+      step_negative = 1'b0;
+      step_offset_ns = (50_000 + 49_700 - position) % 50_000 + 100_000 * (round + 1);
+      step_pending = 1'b1;
+      while (step_pending) @(negedge clk);
+      drain();
+      observed.delete();
+      collect = 1'b1;
+      while (now_ns() < step_point + 1_000) @(negedge clk);
+      foreach (sfd[i]) begin
+        send_sfd(STREAM, 64, 1'b0, sfd[i], old_epoch);
+        open.push_back(1'b1);
+        ipv.push_back(2);
+      end
+      idle(2000);
+      foreach (sfd[i]) begin
+        send_sfd(STREAM, 64, 1'b0, sfd[i], old_epoch);
+        open.push_back(1'b1);
+        ipv.push_back(2);
+      end
+      expect_collected(open, ipv, "old epoch after a step before an entry end");
+      open.delete();
+      ipv.delete();
+    end
+    clear_gate(G);
+    write_gate_control(G);
+  endtask
+
   // Every gate at 128 ns entries, all changing in the same cycle. The error
   // closes are cleared too, because disabling a gate keeps them.
   task automatic test_gate_busy();
@@ -1939,6 +2104,8 @@ module tb_psfp #(
     test_gate_steps();
     test_random(3000);
     test_counter_clear(30);
+    test_gate_cut();
+    test_gate_step_edge();
     test_gate_busy();
     test_reset();
 
