@@ -1655,9 +1655,10 @@ module tb_psfp #(
 
   // FRAMES AT A WINDOW EDGE
   // Entries of at least the shortest stream gate interval. Frames whose SFD
-  // falls just before and just after each change are sent once soon after
-  // their last byte and once after the longest wait for commit, among frames
-  // of other gates, and every one must be judged by the state at its SFD.
+  // or last byte falls just before and just after each change are sent once
+  // soon after their last byte and once after the longest wait for commit,
+  // among frames of other gates, and every one must be judged by the state
+  // at its SFD.
   task automatic test_gate_edges(input int unsigned changes);
     int unsigned g;
     int unsigned others[$];
@@ -1705,6 +1706,14 @@ module tb_psfp #(
         sfd = longint'(change) + longint'(d);
         length = (d == 0) ? 2000 : 60 + $urandom_range(1400);
         wire_ns = (longint'(length) + 12) * 8;
+        plan.push_back('{request: sfd + wire_ns + 40 + $urandom_range(60), sfd: sfd,
+                         stream: 44 + $urandom_range(1), length: length});
+        plan.push_back('{request: sfd + wire_ns + 3_400 + $urandom_range(100), sfd: sfd,
+                         stream: 44 + $urandom_range(1), length: length});
+        // a frame whose last byte ends next to the change
+        length = 60 + $urandom_range(1900);
+        wire_ns = (longint'(length) + 12) * 8;
+        sfd = longint'(change) + longint'(d) - longint'(wire_ns);
         plan.push_back('{request: sfd + wire_ns + 40 + $urandom_range(60), sfd: sfd,
                          stream: 44 + $urandom_range(1), length: length});
         plan.push_back('{request: sfd + wire_ns + 3_400 + $urandom_range(100), sfd: sfd,
