@@ -255,8 +255,11 @@ from the list's origin to P, one bit a cycle. The engine forms the span, the
 cycle start and the extension check for every unit in its own stages. So a
 pair is placed in about 190 cycles of the rise of ``step_pending`` when the
 refills leave the engine free, inside the lead of 966 ns (347 cycles), and
-we kept the lead of the time unit. We have not bounded the wait behind
-refills when every gate runs entries near 128 ns through the whole lead.
+we kept the lead of the time unit. The reserved cycles of the list engine
+keep the placements going under any load of refills. We have not derived a
+bound for the case in which every gate runs 128 ns entries through the
+whole lead. In ``tb_psfp`` every gate was placed inside the lead in that
+case, for steps forward and back.
 
 A gate needs a placement only while it is enabled and its oper list runs or
 a change is pending. A step edge that comes before every running gate is
