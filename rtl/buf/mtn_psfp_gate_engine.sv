@@ -26,7 +26,7 @@ module mtn_psfp_gate_engine
     input logic       [N_STREAM_GATES-1:0] bank_i,
     input logic       [N_STREAM_GATES-1:0] next_valid_i,
     input psfp_time_t [N_STREAM_GATES-1:0] next_time_i,
-    input logic       [N_STREAM_GATES-1:0] next_long_i,  // the prefetched entry lasts 20 us or more
+    input logic       [N_STREAM_GATES-1:0] next_long_i,   // prefetched entry of 20 us or more
 
     // step placement units
     input  logic            [N_UNITS-1:0]             unit_valid_i,
@@ -605,20 +605,20 @@ module mtn_psfp_gate_engine
   end
 
   always_ff @(posedge clk_i) begin
-    e4_op_q           <= e3_op_q;
-    e4_gate_q         <= e3_gate_q;
-    e4_inside_q       <= e3_inside_q;
-    e4_following_q    <= e3_following_q;
-    e4_entry_q        <= e3_entry_q;
-    e4_first_q        <= e3_first_q;
-    e4_after_accept_q <= e3_after_accept_q;
-    e4_pending_q      <= e3_pending_q;
-    e4_change_q       <= e3_change_q;
-    e4_start_q        <= e3_start_q;
-    e4_next_q         <= mtn_gate_pkg::time_carry(e3_next_sum_q);
-    e4_extended_q     <= mtn_gate_pkg::time_carry(e3_extended_sum_q);
-    e4_prefetched_q   <= next_time_i[e3_gate_q];
-    e4_long_q         <= e3_long_q;
+    e4_op_q              <= e3_op_q;
+    e4_gate_q            <= e3_gate_q;
+    e4_inside_q          <= e3_inside_q;
+    e4_following_q       <= e3_following_q;
+    e4_entry_q           <= e3_entry_q;
+    e4_first_q           <= e3_first_q;
+    e4_after_accept_q    <= e3_after_accept_q;
+    e4_pending_q         <= e3_pending_q;
+    e4_change_q          <= e3_change_q;
+    e4_start_q           <= e3_start_q;
+    e4_next_q            <= mtn_gate_pkg::time_carry(e3_next_sum_q);
+    e4_extended_q        <= mtn_gate_pkg::time_carry(e3_extended_sum_q);
+    e4_prefetched_q      <= next_time_i[e3_gate_q];
+    e4_long_q            <= e3_long_q;
     e4_prefetched_long_q <= next_long_i[e3_gate_q];
   end
 
