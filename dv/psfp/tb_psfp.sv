@@ -1418,6 +1418,80 @@ module tb_psfp #(
     write_gate_control(G);
   endtask
 
+  // Changes on four gates without a running list, due at the Tc given
+  task automatic pending_changes(input int unsigned first, input longint unsigned due,
+                                 input longint unsigned spread);
+    logic [31:0] value;
+    for (int unsigned i = 0; i < 4; i++) begin
+      int unsigned g;
+      longint unsigned change;
+      g = first + i;
+      clear_gate(g);
+      write_gate_control(g);
+      reg_write(gate_reg(g, G_COMMAND), 32'h6);
+      gates[g].enable = 1'b1;
+      gates[g].admin_open = i[0];
+      gates[g].length = 3;
+      gates[g].cycle_ns = 3_000 + 1_000 * i;
+      gates[g].list[0] = '{open: 1, ipv_valid: 1, ipv: i, octet_max: 0, interval: 1_000};
+      gates[g].list[1] = '{open: 0, ipv_valid: 0, ipv: 0, octet_max: 0, interval: 1_200};
+      gates[g].list[2] = '{open: 1, ipv_valid: 0, ipv: 0, octet_max: 0, interval: 5_000};
+      write_gate_list(g);
+      write_gate_control(g);
+      change = due + spread * i;
+      reg_write(gate_reg(g, G_CYCLE), 32'(gates[g].cycle_ns));
+      reg_write(gate_reg(g, G_EXTENSION), 32'd0);
+      reg_write(gate_reg(g, G_BASE_NS), 32'(change % 1_000_000_000));
+      reg_write(gate_reg(g, G_BASE_SEC_LO), 32'(change / 1_000_000_000));
+      reg_write(gate_reg(g, G_BASE_SEC_HI), 32'd0);
+      reg_write(gate_reg(g, G_COMMAND), 32'h1);
+      idle(310);
+      gates[g].running = 1'b1;
+      gates[g].origin = change;
+    end
+    for (int unsigned g = first; g < first + 4; g++) begin
+      reg_read(gate_reg(g, G_STATUS), value);
+      if (value[1:0] !== 2'b10) begin
+        $error("gate %0d: STATUS 0x%0h with its change pending", g, value);
+        errors++;
+      end
+    end
+  endtask
+
+  // STEPS WITH CHANGES PENDING
+  // A step forward past the change times of four gates places each in its
+  // new list, and after a step back the changes land at their times.
+  task automatic test_gate_pending_steps();
+    int unsigned watched[$];
+    int unsigned streams[$];
+    $display("time steps with changes pending on four stream gates");
+    for (int unsigned i = 0; i < 4; i++) begin
+      watched.push_back(N_GATES - 4 + i);
+      clear_filter(52 + i);
+      filters[52+i].gate = N_GATES - 4 + i;
+      write_filter(52 + i, 1'b1);
+      streams.push_back(52 + i);
+    end
+    pending_changes(N_GATES - 4, now_ns() + 300_000, 1_777);
+    gate_traffic(40, streams, 200, 300);
+    step_watched(watched, 1'b0, 600_000);
+    gate_traffic(100, streams, 100, 300);
+    watch_changes(watched, 100);
+
+    pending_changes(N_GATES - 4, now_ns() + 300_000, 2_333);
+    step_watched(watched, 1'b1, 150_000);
+    gate_traffic(40, streams, 200, 300);
+    while (now_ns() + 20_000 < gates[N_GATES-4].origin) @(negedge clk);
+    watch_changes(watched, 150);
+    gate_traffic(100, streams, 100, 300);
+    drain();
+    for (int unsigned s = 52; s < 56; s++) check_filter(s);
+    for (int unsigned g = N_GATES - 4; g < N_GATES; g++) begin
+      clear_gate(g);
+      write_gate_control(g);
+    end
+  endtask
+
   // Every gate at 128 ns entries, all changing in the same cycle. The error
   // closes are cleared too, because disabling a gate keeps them.
   task automatic test_gate_busy();
@@ -2116,6 +2190,7 @@ module tb_psfp #(
     test_gate_cut();
     test_gate_step_edge();
     test_gate_busy();
+    test_gate_pending_steps();
     test_reset();
 
     $display(
