@@ -93,7 +93,6 @@ module mtn_psfp_gate_state
     logic                         stepped_q;  // the state at the last step edge is kept
     gate_state_t                  step_state_q;
     logic          [OCTETS_W-1:0] step_left_q;
-    logic          [OCTETS_W-1:0] step_charged;
     gate_state_t                  next_q;
     logic          [ ENTRY_W-1:0] next_index_q;
     psfp_time_t                   next_time_q;
@@ -114,6 +113,7 @@ module mtn_psfp_gate_state
     logic                         fire;
     logic          [OCTETS_W-1:0] left_charged;
     logic          [OCTETS_W-1:0] previous_charged;
+    logic          [OCTETS_W-1:0] step_charged;
     logic                         charged;
 
     assign shown = running_q ? current_q : '{
