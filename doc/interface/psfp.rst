@@ -215,16 +215,24 @@ cases:
 * a change of any gate is in its first 300 cycles, or the remainder unit of
   changes is still busy with a cancelled one (up to 120 cycles after the
   cancel), because one change is prepared at a time,
-* the admin list length is 0 or above 8, the cycle time is below 32 ns, or
+* the admin list length is 0 or above 8, the cycle time is below 128 ns, or
   the extension is not below the cycle time,
-* at the acceptance, an entry inside the cycle lasts less than 32 ns
-  (``CONFIG_PENDING`` then falls).
+* at the acceptance, an entry inside the cycle lasts less than 128 ns, the
+  last one counted up to the end of the cycle (``CONFIG_PENDING`` then
+  falls).
 
 A time step that becomes pending during the first 300 cycles cancels the
 change and raises the event.
 
-An old entry that Tc would cut to less than 128 ns is skipped, and the entry
-before it holds until Tc. The new list's entry 0 is taken at Tc exactly.
+An old entry that Tc would cut is skipped, and the entry before it holds
+until Tc, when the entry would start less than 128 ns before Tc, or less
+than 20 us before Tc where its interval is 20 us or more. So a list whose
+entries all last the shortest stream gate interval of 20 us keeps every
+frame judged by the state at its SFD across a change (see judging a frame).
+The rule acts on entries that start after the acceptance, and an entry
+already in force then is cut at Tc whatever its length. Software that needs
+the rule for every entry asks for a Tc at least 21 us after the
+``ConfigChange`` write. The new list's entry 0 is taken at Tc exactly.
 
 Time steps
 ^^^^^^^^^^
@@ -236,8 +244,8 @@ oper list, and nothing when no list runs and the change is not yet due. Every
 cycle of the old list after a step counts as starting after the acceptance
 time. The placed entry is taken at the step edge, so it is shown from the
 first cycle after the step. The entry after it is refilled after the step,
-so a change that comes less than 128 ns after P can land up to
-``N_STREAM_GATES`` + 7 cycles late.
+so a change that comes less than 128 ns after P can land late by the
+refill bound below (44 cycles in the cell switch).
 
 The engine has one remainder unit for each pair of gates (``N_STREAM_GATES``
 / 2 units) besides the one for changes. A unit finds the position of its two
@@ -247,9 +255,21 @@ from the list's origin to P, one bit a cycle. The engine forms the span, the
 cycle start and the extension check for every unit in its own stages. So a
 pair is placed in about 190 cycles of the rise of ``step_pending`` when the
 refills leave the engine free, inside the lead of 966 ns (347 cycles), and
-we kept the lead of the time unit. We have not bounded the wait behind
-refills when every gate runs entries near 128 ns through the whole lead. A
-step edge that comes before every gate is placed is asserted against.
+we kept the lead of the time unit. The reserved cycles of the list engine
+keep the placements going under any load of refills. We have not derived a
+bound for the case in which every gate runs 128 ns entries through the
+whole lead. In ``tb_psfp`` every gate was placed inside the lead in that
+case, for steps forward and back.
+
+A gate needs a placement only while it is enabled and its oper list runs or
+a change is pending. A step edge that comes before every running gate is
+placed is asserted against. A placement that ends after the step edge is
+dropped, so it never carries over to a later step.
+
+A step that is already pending in the first cycle after reset is taken like
+one that rises in that cycle, and its edge can come at any time. Every gate
+is disabled after reset and a change is refused while a step is pending, so
+no gate runs a list at that edge and nothing needs a placement.
 
 Judging a frame
 ^^^^^^^^^^^^^^^
@@ -259,12 +279,20 @@ three bits of its seconds), the state before it and that state's octets
 left. A change is every start of an entry, the first entry of a new list
 and every time step (taken at P, also where the state stays the same). A
 frame is judged by the previous state when its SFD time is before L, and by
-the current state otherwise. A frame whose timestamp carries another step
-epoch than the master time counts as before L. The previous state is
+the current state otherwise. The previous state is
 forgotten at the second boundary of the master time after the next one
 (between 1 s and 2 s after the change), and from then on every frame is
 judged by the current state. With no oper list running, a frame is judged by
 the admin state.
+
+While an oper list runs, a frame whose timestamp carries another step epoch
+than the master time is judged by the state that the gate showed at its
+last step edge, with that state's octets left, however many changes came
+after the step. Every enabled gate keeps that state from the step edge
+until the next step or until it is disabled. A gate placed just before the
+end of an entry thus still judges a frame of the old epoch by the state at
+its SFD. A gate that has not seen a step since it was enabled judges such a
+frame by its previous state.
 
 A frame charges the octets left of the entry that judged it, and the error
 closes below are set by what that state shows. The outcome does not depend
@@ -284,20 +312,22 @@ Shortest intervals
 
    * - Interval
      - Rule
-   * - 32 ns
-     - shortest entry accepted in a list
    * - 128 ns
-     - every change lands within one core cycle when every entry of every
-       gate lasts at least this long
+     - shortest entry accepted in a list, and every change lands within one
+       core cycle of its time
    * - 20 us
      - every frame is judged by the state at its SFD time
 
 The 128 ns cover the refill rate. The engine refills one gate per cycle,
-round robin among the gates that ask, and a refill ends at most 7 cycles
-after the change that asked for it. When every
-gate changes in one cycle the last refill ends ``N_STREAM_GATES`` + 7 cycles
-later (39 cycles, 108 ns, in the cell switch). An entry shorter than 128 ns
-still runs, and its end can land late by the refills ahead of it.
+round robin among the gates that ask, except in the reserved cycles of the
+list engine, and a refill ends at most 7 cycles after the cycle that grants
+it. When every gate changes in one cycle the last refill ends
+``N_STREAM_GATES`` + ceil(``N_STREAM_GATES`` / 7) + 7 cycles later (44
+cycles, 122 ns, in the cell switch, and 17 cycles in the drive bridge).
+
+Shorter entries are refused because the refills alone would then take every
+engine cycle. With twelve or more gates at 32 ns entries, placements,
+acceptances and table reads would never run.
 
 Error closes
 ^^^^^^^^^^^^
@@ -318,7 +348,9 @@ List engine
 
 The engine takes one operation per cycle, in this order of priority: a
 refill, a step placement (context read or entry choice), an acceptance of a
-change, a table access of an oper list. Refills and acceptances run through
+change, a table access of an oper list. One cycle in eight is reserved for
+the others: in it a placement, an acceptance or a table access that asks
+goes ahead of the refills, in the same order among themselves. Refills and acceptances run through
 a pipeline of five stages, and no two of them for one gate are in it at
 once. A step edge drops the refills in flight, which are asked again from
 the placed position. RAMs sit behind

@@ -267,8 +267,9 @@ module tb_psfp #(
   endfunction
 
   // The state that judges a frame checked at t_check whose SFD was at ts:
-  // the state before the gate's last change when the SFD came before it or
-  // in another step epoch, and the current state otherwise
+  // the state at the last step edge when the SFD is of another step epoch,
+  // the state before the gate's last change when the SFD came before it,
+  // and the current state otherwise
   function automatic gate_view_t gate_judged(int unsigned g, longint unsigned t_check,
                                              longint unsigned ts, logic [EPOCH_W-1:0] ts_epoch);
     gate_view_t current;
@@ -276,6 +277,7 @@ module tb_psfp #(
     longint unsigned last_change;
     current = gate_at(g, t_check);
     if (!gates[g].enable || !gates[g].running || (t_check < gates[g].origin)) return current;
+    if (stepped && (ts_epoch != epoch)) return before_step[g];
     last_change = current.start;
     if (stepped && (step_point >= current.start)) begin
       last_change = step_point;
@@ -1180,18 +1182,65 @@ module tb_psfp #(
   endtask
 
   // Entries near the engine's minimum interval
+  // Ask for a change of gate g and wait past its acceptance, for a change
+  // that must be refused
+  task automatic refused_change(input int unsigned g, input string what);
+    logic [31:0] value;
+    reg_write(EVENTS, 32'hF);
+    write_gate_list(g);
+    write_gate_control(g);
+    reg_write(gate_reg(g, G_CYCLE), 32'(gates[g].cycle_ns));
+    reg_write(gate_reg(g, G_EXTENSION), 32'd0);
+    reg_write(gate_reg(g, G_BASE_NS), 32'(now_ns() % 1_000_000_000));
+    reg_write(gate_reg(g, G_BASE_SEC_LO), 32'(now_ns() / 1_000_000_000));
+    reg_write(gate_reg(g, G_BASE_SEC_HI), 32'd0);
+    reg_write(gate_reg(g, G_COMMAND), 32'h1);
+    idle(400);
+    reg_read(gate_reg(g, G_STATUS), value);
+    if (value[1:0] !== 2'b00) begin
+      $error("gate %0d with %s: STATUS 0x%0h, change not refused", g, what, value);
+      errors++;
+    end
+    reg_read(EVENTS, value);
+    if (value[3] !== 1'b1) begin
+      $error("gate %0d with %s: refused change raised no event, EVENTS 0x%0h", g, what, value);
+      errors++;
+    end
+  endtask
+
+  // cycles from a table command to its answer, with refills on every gate
+  localparam longint unsigned TABLE_UNDER_REFILLS = 40;
+
+  // SHORTEST ENTRIES
+  // Entries below 128 ns are refused, the last one counted to the end of its
+  // cycle, and entries of 128 ns run.
   task automatic test_gate_short();
     int unsigned streams[$];
-    $display("short stream gate entries");
+    $display("shortest stream gate entries");
+    clear_gate(0);
+    gates[0].enable   = 1'b1;
+    gates[0].length   = 3;
+    gates[0].cycle_ns = 600;
+    gates[0].list[0]  = '{open: 1, ipv_valid: 1, ipv: 6, octet_max: 0, interval: 200};
+    gates[0].list[1]  = '{open: 0, ipv_valid: 0, ipv: 0, octet_max: 0, interval: 127};
+    gates[0].list[2]  = '{open: 1, ipv_valid: 0, ipv: 0, octet_max: 0, interval: 273};
+    refused_change(0, "a 127 ns entry");
+    gates[0].list[1].interval = 200;
+    gates[0].cycle_ns = 527;
+    refused_change(0, "a last entry cut to 127 ns");
+    gates[0].cycle_ns = 127;
+    gates[0].length = 1;
+    refused_change(0, "a 127 ns cycle");
+
     clear_gate(0);
     gates[0].enable   = 1'b1;
     gates[0].length   = 5;
-    gates[0].cycle_ns = 300;
-    gates[0].list[0]  = '{open: 1, ipv_valid: 1, ipv: 6, octet_max: 0, interval: 40};
-    gates[0].list[1]  = '{open: 0, ipv_valid: 0, ipv: 0, octet_max: 0, interval: 35};
-    gates[0].list[2]  = '{open: 1, ipv_valid: 1, ipv: 1, octet_max: 150, interval: 50};
-    gates[0].list[3]  = '{open: 1, ipv_valid: 0, ipv: 0, octet_max: 0, interval: 33};
-    gates[0].list[4]  = '{open: 0, ipv_valid: 0, ipv: 0, octet_max: 0, interval: 100};
+    gates[0].cycle_ns = 660;
+    gates[0].list[0]  = '{open: 1, ipv_valid: 1, ipv: 6, octet_max: 0, interval: 128};
+    gates[0].list[1]  = '{open: 0, ipv_valid: 0, ipv: 0, octet_max: 0, interval: 130};
+    gates[0].list[2]  = '{open: 1, ipv_valid: 1, ipv: 1, octet_max: 150, interval: 140};
+    gates[0].list[3]  = '{open: 1, ipv_valid: 0, ipv: 0, octet_max: 0, interval: 128};
+    gates[0].list[4]  = '{open: 0, ipv_valid: 0, ipv: 0, octet_max: 0, interval: 200};
     for (int unsigned s = 40; s < 42; s++) begin
       clear_filter(s);
       filters[s].gate = 0;
@@ -1204,6 +1253,331 @@ module tb_psfp #(
     gate_traffic(400, streams, 30, 120);
     drain();
     for (int unsigned s = 40; s < 42; s++) check_filter(s);
+  endtask
+
+  // Results collected since collect was set, against the state at each SFD
+  task automatic expect_collected(input bit open[$], input int unsigned ipv[$], input string what);
+    drain();
+    collect = 1'b0;
+    if (observed.size() != open.size()) begin
+      $error("%s: %0d results for %0d frames", what, observed.size(), open.size());
+      errors++;
+    end
+    foreach (observed[i]) begin
+      if (i >= open.size()) break;
+      if (open[i] ? ((observed[i].drop != DROP_NONE) || !observed[i].ipv_valid ||
+                     (observed[i].ipv != class_t'(ipv[i]))) :
+                    (observed[i].drop != DROP_STREAM_GATE)) begin
+        $error("%s: frame %0d drop %0d ipv %0b/%0d, the state at its SFD is %s", what, i,
+               observed[i].drop, observed[i].ipv_valid, observed[i].ipv,
+               open[i] ? $sformatf("open with IPV %0d", ipv[i]) : "closed");
+        errors++;
+      end
+    end
+    observed.delete();
+  endtask
+
+  // CHANGE THAT CUTS AN ENTRY
+  // Entries of 30 us, and a change 10 us into the closed one. That entry is
+  // skipped, so frames whose SFD falls in the open entry before it, or in
+  // the 10 us that it would have run, are judged open, even when their
+  // request comes after the change.
+  task automatic test_gate_cut();
+    localparam int unsigned G = 6;
+    localparam int unsigned STREAM = 50;
+    longint unsigned closed_start;
+    longint unsigned change;
+    longint unsigned sfd[$];
+    bit open[$];
+    int unsigned ipv[$];
+    logic [31:0] value;
+    $display("a change 10 us into a 30 us entry");
+    clear_gate(G);
+    write_gate_control(G);
+    reg_write(gate_reg(G, G_COMMAND), 32'h6);
+    gates[G].enable = 1'b1;
+    gates[G].length = 2;
+    gates[G].cycle_ns = 60_000;
+    gates[G].list[0] = '{open: 1, ipv_valid: 1, ipv: 3, octet_max: 0, interval: 30_000};
+    gates[G].list[1] = '{open: 0, ipv_valid: 0, ipv: 0, octet_max: 0, interval: 30_000};
+    write_gate_list(G);
+    write_gate_control(G);
+    clear_filter(STREAM);
+    filters[STREAM].gate = G;
+    write_filter(STREAM, 1'b1);
+    start_gate(G, now_ns() - 1_000);
+    closed_start = gates[G].origin + 30_000;
+    while (closed_start < now_ns() + 30_000) closed_start += 60_000;
+    change = closed_start + 10_000;
+
+    // the new list from the change time on
+    gates[G].list[0] = '{open: 0, ipv_valid: 0, ipv: 0, octet_max: 0, interval: 25_000};
+    gates[G].list[1] = '{open: 1, ipv_valid: 1, ipv: 5, octet_max: 0, interval: 25_000};
+    write_gate_list(G);
+    reg_write(gate_reg(G, G_CYCLE), 32'd50_000);
+    reg_write(gate_reg(G, G_BASE_NS), 32'(change % 1_000_000_000));
+    reg_write(gate_reg(G, G_BASE_SEC_LO), 32'(change / 1_000_000_000));
+    reg_write(gate_reg(G, G_BASE_SEC_HI), 32'd0);
+    reg_write(gate_reg(G, G_COMMAND), 32'h1);
+
+    // SFDs in the open entry and in the skipped one
+    sfd = '{closed_start - 2_000, closed_start - 100, closed_start + 50, closed_start + 4_000};
+    drain();
+    observed.delete();
+    collect = 1'b1;
+    while (now_ns() < closed_start + 2_000) @(negedge clk);
+    reg_read(gate_reg(G, G_STATUS), value);
+    if (value[2] !== 1'b1) begin
+      $error("gate %0d closed 2 us after the start of an entry that the change skips", G);
+      errors++;
+    end
+    send_sfd(STREAM, 64, 1'b0, sfd[0], epoch);
+    open.push_back(1'b1);
+    ipv.push_back(3);
+    while (now_ns() < change + 300) @(negedge clk);
+    foreach (sfd[i]) begin
+      send_sfd(STREAM, 2000, 1'b0, sfd[i], epoch);
+      open.push_back(1'b1);
+      ipv.push_back(3);
+    end
+    while (now_ns() < change + 3_500) @(negedge clk);
+    foreach (sfd[i]) begin
+      send_sfd(STREAM, 1500, 1'b0, sfd[i], epoch);
+      open.push_back(1'b1);
+      ipv.push_back(3);
+    end
+    send_sfd(STREAM, 64, 1'b0, change + 100, epoch);
+    open.push_back(1'b0);
+    ipv.push_back(0);
+    expect_collected(open, ipv, "change into a 30 us entry");
+    clear_gate(G);
+    write_gate_control(G);
+  endtask
+
+  // STEP BEFORE AN ENTRY END
+  // Entries of 25 us. A step from the open entry places the gate 300 ns
+  // before the end of the closed one, so a second change follows at once.
+  // Frames of the old epoch are still judged by the state at their SFD.
+  task automatic test_gate_step_edge();
+    localparam int unsigned G = 7;
+    localparam int unsigned STREAM = 51;
+    longint unsigned position;
+    longint unsigned sfd[$];
+    logic [EPOCH_W-1:0] old_epoch;
+    bit open[$];
+    int unsigned ipv[$];
+    $display("a step to 300 ns before an entry end");
+    clear_gate(G);
+    write_gate_control(G);
+    reg_write(gate_reg(G, G_COMMAND), 32'h6);
+    gates[G].enable = 1'b1;
+    gates[G].length = 2;
+    gates[G].cycle_ns = 50_000;
+    gates[G].list[0] = '{open: 1, ipv_valid: 1, ipv: 2, octet_max: 0, interval: 25_000};
+    gates[G].list[1] = '{open: 0, ipv_valid: 0, ipv: 0, octet_max: 0, interval: 25_000};
+    write_gate_list(G);
+    write_gate_control(G);
+    clear_filter(STREAM);
+    filters[STREAM].gate = G;
+    write_filter(STREAM, 1'b1);
+    start_gate(G, now_ns() - 1_000);
+    for (int unsigned round = 0; round < 2; round++) begin
+      while (gate_at(G, now_ns()).entry != 0 || (now_ns() - gate_at(G, now_ns()).start) < 4_000 ||
+             (gate_at(G, now_ns()).finish < now_ns() + 6_000)) begin
+        @(negedge clk);
+      end
+      sfd = '{now_ns() - 3_000, now_ns() - 500};
+      old_epoch = epoch;
+      @(negedge clk);
+      step_at_ns = now_ns() + 1000;
+      position = (step_at_ns - gates[G].origin) % 50_000;
+      step_negative = 1'b0;
+      step_offset_ns = (50_000 + 49_700 - position) % 50_000 + 100_000 * (round + 1);
+      step_pending = 1'b1;
+      while (step_pending) @(negedge clk);
+      drain();
+      observed.delete();
+      collect = 1'b1;
+      while (now_ns() < step_point + 1_000) @(negedge clk);
+      foreach (sfd[i]) begin
+        send_sfd(STREAM, 64, 1'b0, sfd[i], old_epoch);
+        open.push_back(1'b1);
+        ipv.push_back(2);
+      end
+      idle(2000);
+      foreach (sfd[i]) begin
+        send_sfd(STREAM, 64, 1'b0, sfd[i], old_epoch);
+        open.push_back(1'b1);
+        ipv.push_back(2);
+      end
+      expect_collected(open, ipv, "old epoch after a step before an entry end");
+      open.delete();
+      ipv.delete();
+    end
+    clear_gate(G);
+    write_gate_control(G);
+  endtask
+
+  // Changes on four gates without a running list, due at the Tc given
+  task automatic pending_changes(input int unsigned first, input longint unsigned due,
+                                 input longint unsigned spread);
+    logic [31:0] value;
+    for (int unsigned i = 0; i < 4; i++) begin
+      int unsigned g;
+      longint unsigned change;
+      g = first + i;
+      clear_gate(g);
+      write_gate_control(g);
+      reg_write(gate_reg(g, G_COMMAND), 32'h6);
+      gates[g].enable = 1'b1;
+      gates[g].admin_open = i[0];
+      gates[g].length = 3;
+      gates[g].cycle_ns = 3_000 + 1_000 * i;
+      gates[g].list[0] = '{open: 1, ipv_valid: 1, ipv: i, octet_max: 0, interval: 1_000};
+      gates[g].list[1] = '{open: 0, ipv_valid: 0, ipv: 0, octet_max: 0, interval: 1_200};
+      gates[g].list[2] = '{open: 1, ipv_valid: 0, ipv: 0, octet_max: 0, interval: 5_000};
+      write_gate_list(g);
+      write_gate_control(g);
+      change = due + spread * i;
+      reg_write(gate_reg(g, G_CYCLE), 32'(gates[g].cycle_ns));
+      reg_write(gate_reg(g, G_EXTENSION), 32'd0);
+      reg_write(gate_reg(g, G_BASE_NS), 32'(change % 1_000_000_000));
+      reg_write(gate_reg(g, G_BASE_SEC_LO), 32'(change / 1_000_000_000));
+      reg_write(gate_reg(g, G_BASE_SEC_HI), 32'd0);
+      reg_write(gate_reg(g, G_COMMAND), 32'h1);
+      idle(310);
+      gates[g].running = 1'b1;
+      gates[g].origin = change;
+    end
+    for (int unsigned g = first; g < first + 4; g++) begin
+      reg_read(gate_reg(g, G_STATUS), value);
+      if (value[1:0] !== 2'b10) begin
+        $error("gate %0d: STATUS 0x%0h with its change pending", g, value);
+        errors++;
+      end
+    end
+  endtask
+
+  // STEPS WITH CHANGES PENDING
+  // A step forward past the change times of four gates places each in its
+  // new list, and after a step back the changes land at their times.
+  task automatic test_gate_pending_steps();
+    int unsigned watched[$];
+    int unsigned streams[$];
+    $display("time steps with changes pending on four stream gates");
+    for (int unsigned i = 0; i < 4; i++) begin
+      watched.push_back(N_GATES - 4 + i);
+      clear_filter(52 + i);
+      filters[52+i].gate = N_GATES - 4 + i;
+      write_filter(52 + i, 1'b1);
+      streams.push_back(52 + i);
+    end
+    pending_changes(N_GATES - 4, now_ns() + 300_000, 1_777);
+    gate_traffic(40, streams, 200, 300);
+    step_watched(watched, 1'b0, 600_000);
+    gate_traffic(100, streams, 100, 300);
+    watch_changes(watched, 100);
+
+    pending_changes(N_GATES - 4, now_ns() + 300_000, 2_333);
+    step_watched(watched, 1'b1, 150_000);
+    gate_traffic(40, streams, 200, 300);
+    while (now_ns() + 20_000 < gates[N_GATES-4].origin) @(negedge clk);
+    watch_changes(watched, 150);
+    gate_traffic(100, streams, 100, 300);
+    drain();
+    for (int unsigned s = 52; s < 56; s++) check_filter(s);
+    for (int unsigned g = N_GATES - 4; g < N_GATES; g++) begin
+      clear_gate(g);
+      write_gate_control(g);
+    end
+  endtask
+
+  // Every gate at 128 ns entries, all changing in the same cycle. The error
+  // closes are cleared too, because disabling a gate keeps them.
+  task automatic test_gate_busy();
+    int unsigned watched[$];
+    longint unsigned base;
+    longint unsigned longest;
+    tbl_rsp_t rsp;
+    logic [31:0] value;
+    $display("every stream gate at 128 ns entries");
+    for (int unsigned g = 0; g < N_GATES; g++) begin
+      clear_gate(g);
+      write_gate_control(g);
+      reg_write(gate_reg(g, G_COMMAND), 32'h6);
+      gates[g].enable = 1'b1;
+      gates[g].length = 8;
+      gates[g].cycle_ns = 1024;
+      for (int unsigned k = 0; k < 8; k++) begin
+        gates[g].list[k] = '{open: (k + g) % 2, ipv_valid: 1, ipv: k, octet_max: 0, interval: 128};
+      end
+      write_gate_list(g);
+      write_gate_control(g);
+      watched.push_back(g);
+    end
+    base = now_ns() + longint'(N_GATES) * 900 + 10_000;
+    base = base - (base % 1024);
+    for (int unsigned g = 0; g < N_GATES; g++) begin
+      reg_write(gate_reg(g, G_CYCLE), 32'(gates[g].cycle_ns));
+      reg_write(gate_reg(g, G_EXTENSION), 32'd0);
+      reg_write(gate_reg(g, G_BASE_NS), 32'(base % 1_000_000_000));
+      reg_write(gate_reg(g, G_BASE_SEC_LO), 32'(base / 1_000_000_000));
+      reg_write(gate_reg(g, G_BASE_SEC_HI), 32'd0);
+      reg_write(gate_reg(g, G_COMMAND), 32'h1);
+      idle(310);
+    end
+    for (int unsigned g = 0; g < N_GATES; g++) begin
+      reg_read(gate_reg(g, G_STATUS), value);
+      if (value[1:0] !== 2'b10) begin
+        $error("gate %0d at 128 ns entries: STATUS 0x%0h before the change time", g, value);
+        errors++;
+      end
+      gates[g].running = 1'b1;
+      gates[g].origin = base;
+    end
+    while (time_ns < base + 2_000) @(negedge clk);
+    watch_changes(watched, 200);
+
+    // an oper read of every gate, and a change accepted, while all refill
+    longest = 0;
+    for (int unsigned g = 0; g < N_GATES; g++) begin
+      longint unsigned asked;
+      asked = cycle;
+      table_cmd(TABLE_GATE, TBL_OP_READ, (g << 5) | 16 | (g % 8), '0, rsp);
+      if (cycle - asked > longest) longest = cycle - asked;
+      if ((rsp.status != TBL_OK) || (rsp.data[63:32] != 128) ||
+          (rsp.data[127:96] != 32'(128 * (g % 8)))) begin
+        $error("gate %0d oper entry %0d under refills: status %0d interval %0d start %0d", g,
+               g % 8, rsp.status, rsp.data[63:32], rsp.data[127:96]);
+        errors++;
+      end
+    end
+    $display("oper reads under refills answered in at most %0d cycles", longest);
+    if (longest > TABLE_UNDER_REFILLS) begin
+      $error("an oper read under refills took %0d cycles", longest);
+      errors++;
+    end
+    clear_gate(N_GATES - 1);
+    write_gate_control(N_GATES - 1);
+    gates[N_GATES-1].enable = 1'b1;
+    gates[N_GATES-1].cycle_ns = 1024;
+    gates[N_GATES-1].length = 7;
+    gates[N_GATES-1].list[0] = '{open: 1, ipv_valid: 0, ipv: 0, octet_max: 0, interval: 256};
+    for (int unsigned k = 1; k < 7; k++) begin
+      gates[N_GATES-1].list[k] = '{open: k % 2, ipv_valid: 1, ipv: k, octet_max: 0, interval: 128};
+    end
+    write_gate_list(N_GATES - 1);
+    write_gate_control(N_GATES - 1);
+    start_gate(N_GATES - 1, base);
+    watch_changes(watched, 200);
+
+    // a step placed inside its lead while every gate refills
+    step_watched(watched, 1'b0, 1_000_037);
+    step_watched(watched, 1'b1, 777_001);
+    for (int unsigned g = 0; g < N_GATES; g++) begin
+      clear_gate(g);
+      write_gate_control(g);
+    end
   endtask
 
   task automatic test_gate_errors();
@@ -1355,9 +1729,10 @@ module tb_psfp #(
 
   // FRAMES AT A WINDOW EDGE
   // Entries of at least the shortest stream gate interval. Frames whose SFD
-  // falls just before and just after each change are sent once soon after
-  // their last byte and once after the longest wait for commit, among frames
-  // of other gates, and every one must be judged by the state at its SFD.
+  // or last byte falls just before and just after each change are sent once
+  // soon after their last byte and once after the longest wait for commit,
+  // among frames of other gates, and every one must be judged by the state
+  // at its SFD.
   task automatic test_gate_edges(input int unsigned changes);
     int unsigned g;
     int unsigned others[$];
@@ -1405,6 +1780,14 @@ module tb_psfp #(
         sfd = longint'(change) + longint'(d);
         length = (d == 0) ? 2000 : 60 + $urandom_range(1400);
         wire_ns = (longint'(length) + 12) * 8;
+        plan.push_back('{request: sfd + wire_ns + 40 + $urandom_range(60), sfd: sfd,
+                         stream: 44 + $urandom_range(1), length: length});
+        plan.push_back('{request: sfd + wire_ns + 3_400 + $urandom_range(100), sfd: sfd,
+                         stream: 44 + $urandom_range(1), length: length});
+        // a frame whose last byte ends next to the change
+        length = 60 + $urandom_range(1900);
+        wire_ns = (longint'(length) + 12) * 8;
+        sfd = longint'(change) + longint'(d) - longint'(wire_ns);
         plan.push_back('{request: sfd + wire_ns + 40 + $urandom_range(60), sfd: sfd,
                          stream: 44 + $urandom_range(1), length: length});
         plan.push_back('{request: sfd + wire_ns + 3_400 + $urandom_range(100), sfd: sfd,
@@ -1804,6 +2187,10 @@ module tb_psfp #(
     test_gate_steps();
     test_random(3000);
     test_counter_clear(30);
+    test_gate_cut();
+    test_gate_step_edge();
+    test_gate_busy();
+    test_gate_pending_steps();
     test_reset();
 
     $display(
