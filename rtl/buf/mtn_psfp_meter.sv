@@ -69,16 +69,13 @@ module mtn_psfp_meter
 
   logic                       c3_valid_q;
   logic         [METER_W-1:0] c3_meter_q;
-  logic         [    LEN_W:0] c3_length_q;
   logic                       c3_yellow_q;
   logic                       c3_consume_q;
   logic                       c3_stale_q;
-  burst_t                     c3_cbs_q;
-  burst_t                     c3_ebs_q;
   logic                       c3_coupled_q;
   logic                       c3_drop_yellow_q;
   logic                       c3_mark_red_enable_q;
-  meter_state_t               c3_state_q;
+  logic                       c3_mark_red_q;
   token_t                     c3_refill_c_q;
   token_t                     c3_refill_e_q;
   logic                       c3_refill_c_full_q;  // the refill fills any bucket
@@ -232,19 +229,76 @@ module mtn_psfp_meter
     c2_stale_q   <= tbl_hit_c1;
   end
 
-  // STAGE 2: refill amounts
-  // An amount at or above 2^TOKEN_W fills any bucket. Only a flag is taken
-  // here, and stage 3 builds the held amount, to keep the select off the end
-  // of the multiplier.
-  localparam int unsigned PRODUCT_W = RATE_W + AGE_W;
+  // STAGE 2: refill amounts and partial sums
+  // An amount at or above 2^TOKEN_W fills any bucket. The product is built
+  // only up to that bit, and the leading ones of rate and time tell the
+  // larger amounts, to keep the carry network of the multiplier short.
+  //
+  // The loop back from stage 3 passes only the forwarding select here, so
+  // the terms of stage 3 that need no refill are summed with the state in
+  // this stage. The widest sum is below 2^42, so with a sign bit on top every
+  // difference fits SUM_W bits, and the sums wrap alike in either stage.
+  localparam int unsigned PRODUCT_W = TOKEN_W + 1;
+  localparam int unsigned SUM_W = TOKEN_W + 4;
+  localparam int unsigned LEAD_IN_W = (RATE_W > AGE_W) ? RATE_W : AGE_W;
+  localparam int unsigned LEAD_W = $clog2(LEAD_IN_W) + 1;
+
+  typedef logic [SUM_W-1:0] sum_t;
+
+  function automatic logic [LEAD_W-1:0] leading_one(logic [LEAD_IN_W-1:0] value);
+    logic [LEAD_W-1:0] position;
+    position = '0;
+    for (int unsigned bit_index = 0; bit_index < LEAD_IN_W; bit_index++) begin
+      if (value[bit_index]) position = LEAD_W'(bit_index);
+    end
+    return position;
+  endfunction
+
+  // A product of rate and time with leading ones at k and j lies in
+  // [2^(k+j), 2^(k+j+2)), so it is full when k + j reaches TOKEN_W, and below
+  // 2^(TOKEN_W+1) otherwise, where its top built bit decides.
+  function automatic logic refill_full(rate_t rate, logic [AGE_W-1:0] elapsed,
+                                       logic [PRODUCT_W-1:0] product);
+    logic [LEAD_W-1:0] lead_sum;
+    lead_sum = leading_one(LEAD_IN_W'(rate)) + leading_one(LEAD_IN_W'(elapsed));
+    return ((rate != '0) && (elapsed != '0) && (32'(lead_sum) >= TOKEN_W)) || product[PRODUCT_W-1];
+  endfunction
 
   meter_state_t                 c2_state;
   logic         [PRODUCT_W-1:0] product_c;
   logic         [PRODUCT_W-1:0] product_e;
+  sum_t                         c2_committed;
+  sum_t                         c2_excess;
+  sum_t                         c2_both;
+  sum_t                         c2_length_tokens;
+  sum_t                         c2_cbs_tokens;
+  sum_t                         c2_ebs_tokens;
 
-  assign c2_state  = c2_forward_q ? r4_state_q : state_rdata;
+  assign c2_state = c2_forward_q ? r4_state_q : state_rdata;
   assign product_c = PRODUCT_W'(cfg_rdata.cir) * PRODUCT_W'(c2_elapsed_q);
   assign product_e = PRODUCT_W'(cfg_rdata.eir) * PRODUCT_W'(c2_elapsed_q);
+
+  assign c2_committed = SUM_W'(c2_state.committed);
+  assign c2_excess = SUM_W'(c2_state.excess);
+  assign c2_both = c2_committed + c2_excess;
+  assign c2_length_tokens = SUM_W'(c2_length_q) << TOKEN_FRAC_W;
+  assign c2_cbs_tokens = SUM_W'(cfg_rdata.cbs) << TOKEN_FRAC_W;
+  assign c2_ebs_tokens = SUM_W'(cfg_rdata.ebs) << TOKEN_FRAC_W;
+
+  // partial sums, named by the stage 3 sum that adds the refills to them
+  sum_t c3_committed_q;
+  sum_t c3_excess_q;
+  sum_t c3_beyond_base_q;  // committed - cbs - 1
+  sum_t c3_c_left_base_q;  // committed - length
+  sum_t c3_cbs_left_q;  // cbs - length
+  sum_t c3_e_over_base_q;  // excess - ebs
+  sum_t c3_e_left_base_q;  // excess - length
+  sum_t c3_ebs_left_q;  // ebs - length
+  sum_t c3_spill_fill_base_q;  // excess + committed - cbs
+  sum_t c3_spill_over_base_q;  // the same less ebs
+  sum_t c3_spill_left_base_q;  // the same less length
+  sum_t c3_cbs_tokens_q;
+  sum_t c3_ebs_tokens_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -256,52 +310,50 @@ module mtn_psfp_meter
 
   always_ff @(posedge clk_i) begin
     c3_meter_q           <= c2_meter_q;
-    c3_length_q          <= c2_length_q;
     c3_yellow_q          <= c2_dei_q && cfg_rdata.color_aware;
     c3_consume_q         <= c2_consume_i;
     c3_stale_q           <= c2_stale_q || tbl_hit_c2;
-    c3_cbs_q             <= cfg_rdata.cbs;
-    c3_ebs_q             <= cfg_rdata.ebs;
     c3_coupled_q         <= cfg_rdata.coupled;
     c3_drop_yellow_q     <= cfg_rdata.drop_yellow;
     c3_mark_red_enable_q <= cfg_rdata.mark_red_enable;
-    c3_state_q           <= c2_state;
+    c3_mark_red_q        <= c2_state.mark_red;
     c3_refill_c_q        <= product_c[TOKEN_W-1:0];
     c3_refill_e_q        <= product_e[TOKEN_W-1:0];
-    c3_refill_c_full_q   <= (product_c >> TOKEN_W) != '0;
-    c3_refill_e_full_q   <= (product_e >> TOKEN_W) != '0;
+    c3_refill_c_full_q   <= refill_full(cfg_rdata.cir, c2_elapsed_q, product_c);
+    c3_refill_e_full_q   <= refill_full(cfg_rdata.eir, c2_elapsed_q, product_e);
+
+    c3_committed_q       <= c2_committed;
+    c3_excess_q          <= c2_excess;
+    c3_beyond_base_q     <= c2_committed + ~c2_cbs_tokens;
+    c3_c_left_base_q     <= c2_committed - c2_length_tokens;
+    c3_cbs_left_q        <= c2_cbs_tokens - c2_length_tokens;
+    c3_e_over_base_q     <= c2_excess - c2_ebs_tokens;
+    c3_e_left_base_q     <= c2_excess - c2_length_tokens;
+    c3_ebs_left_q        <= c2_ebs_tokens - c2_length_tokens;
+    c3_spill_fill_base_q <= c2_both - c2_cbs_tokens;
+    c3_spill_over_base_q <= c2_both - c2_cbs_tokens - c2_ebs_tokens;
+    c3_spill_left_base_q <= c2_both - c2_cbs_tokens - c2_length_tokens;
+    c3_cbs_tokens_q      <= c2_cbs_tokens;
+    c3_ebs_tokens_q      <= c2_ebs_tokens;
   end
 
   // STAGE 3: refill, color and charge
-  // Every sum that the color and the new levels need is formed side by side
-  // from the stage registers, and selected afterwards, so the loop back to
-  // stage 2 holds one adder instead of three in a row. The widest sum is
-  // below 2^42, so with a sign bit on top every difference fits SUM_W bits.
+  // Every sum adds at most the two refills to a partial sum of stage 2, and
+  // the results are selected afterwards.
   //
   // A refill that reached 2^TOKEN_W fills its bucket whatever the level, so
   // the full flags act only in the final selects. The sums take the low
   // product bits, and the spill into the excess bucket is also formed with a
   // committed refill of exactly 2^TOKEN_W.
-  localparam int unsigned SUM_W = TOKEN_W + 4;
-
-  typedef logic [SUM_W-1:0] sum_t;
-
-  sum_t         committed;
-  sum_t         excess;
   sum_t         refill_c;
   sum_t         refill_e;
-  sum_t         refill_full;
-  sum_t         length_tokens;
-  sum_t         cbs_tokens;
-  sum_t         ebs_tokens;
+  sum_t         refill_full_tokens;
   sum_t         c_fill;  // committed plus its refill
   sum_t         c_beyond;  // c_fill - cbs - 1
   sum_t         c_fill_left;  // c_fill - length
-  sum_t         cbs_left;  // cbs - length
   sum_t         e_fill;  // excess plus its refill
   sum_t         e_over;  // e_fill - ebs
   sum_t         e_fill_left;  // e_fill - length
-  sum_t         ebs_left;  // ebs - length
   sum_t         e_spill_fill;  // e_fill plus the committed overflow
   sum_t         e_spill_over;  // e_spill_fill - ebs
   sum_t         e_spill_left;  // e_spill_fill - length
@@ -321,31 +373,23 @@ module mtn_psfp_meter
   color_e       color;
   meter_state_t next_state;
 
-  assign committed = SUM_W'(c3_state_q.committed);
-  assign excess = SUM_W'(c3_state_q.excess);
   assign refill_c = SUM_W'(c3_refill_c_q);
   assign refill_e = SUM_W'(c3_refill_e_q);
-  assign refill_full = SUM_W'(1) << TOKEN_W;
-  assign length_tokens = SUM_W'(c3_length_q) << TOKEN_FRAC_W;
-  assign cbs_tokens = SUM_W'(c3_cbs_q) << TOKEN_FRAC_W;
-  assign ebs_tokens = SUM_W'(c3_ebs_q) << TOKEN_FRAC_W;
+  assign refill_full_tokens = SUM_W'(1) << TOKEN_W;
 
   // side-by-side sums
-  assign c_fill = committed + refill_c;
-  assign c_beyond = committed + refill_c + ~cbs_tokens;
-  assign c_fill_left = committed + refill_c - length_tokens;
-  assign cbs_left = cbs_tokens - length_tokens;
-  assign e_fill = excess + refill_e;
-  assign e_over = excess + refill_e - ebs_tokens;
-  assign e_fill_left = excess + refill_e - length_tokens;
-  assign ebs_left = ebs_tokens - length_tokens;
-  assign e_spill_fill = excess + refill_e + committed + refill_c - cbs_tokens;
-  assign e_spill_over = excess + refill_e + committed + refill_c - cbs_tokens - ebs_tokens;
-  assign e_spill_left = excess + refill_e + committed + refill_c - cbs_tokens - length_tokens;
-  assign e_full_spill_fill = excess + refill_e + committed + refill_full - cbs_tokens;
-  assign e_full_spill_over = excess + refill_e + committed + refill_full - cbs_tokens - ebs_tokens;
-  assign e_full_spill_left = excess + refill_e + committed + refill_full - cbs_tokens -
-      length_tokens;
+  assign c_fill = c3_committed_q + refill_c;
+  assign c_beyond = c3_beyond_base_q + refill_c;
+  assign c_fill_left = c3_c_left_base_q + refill_c;
+  assign e_fill = c3_excess_q + refill_e;
+  assign e_over = c3_e_over_base_q + refill_e;
+  assign e_fill_left = c3_e_left_base_q + refill_e;
+  assign e_spill_fill = c3_spill_fill_base_q + refill_e + refill_c;
+  assign e_spill_over = c3_spill_over_base_q + refill_e + refill_c;
+  assign e_spill_left = c3_spill_left_base_q + refill_e + refill_c;
+  assign e_full_spill_fill = c3_spill_fill_base_q + refill_e + refill_full_tokens;
+  assign e_full_spill_over = c3_spill_over_base_q + refill_e + refill_full_tokens;
+  assign e_full_spill_left = c3_spill_left_base_q + refill_e + refill_full_tokens;
 
   // levels after the refill
   // A full excess refill leaves the excess bucket full with or without a
@@ -357,26 +401,26 @@ module mtn_psfp_meter
   assign spill_left = c3_refill_c_full_q ? e_full_spill_left : e_spill_left;
   assign e_full = c3_refill_e_full_q || (spill ? !spill_over[SUM_W-1] : !e_over[SUM_W-1]);
 
-  assign c_level = token_t'(c_full ? cbs_tokens : c_fill);
-  assign e_level = token_t'(e_full ? ebs_tokens : (spill ? spill_fill : e_fill));
+  assign c_level = token_t'(c_full ? c3_cbs_tokens_q : c_fill);
+  assign e_level = token_t'(e_full ? c3_ebs_tokens_q : (spill ? spill_fill : e_fill));
 
-  assign green_fits = !c3_yellow_q && (c_full ? !cbs_left[SUM_W-1] : !c_fill_left[SUM_W-1]);
-  assign yellow_fits = e_full ? !ebs_left[SUM_W-1] :
+  assign green_fits = !c3_yellow_q && (c_full ? !c3_cbs_left_q[SUM_W-1] : !c_fill_left[SUM_W-1]);
+  assign yellow_fits = e_full ? !c3_ebs_left_q[SUM_W-1] :
       (spill ? !spill_left[SUM_W-1] : !e_fill_left[SUM_W-1]);
 
   always_comb begin
-    if (c3_state_q.mark_red) color = COLOR_RED;
+    if (c3_mark_red_q) color = COLOR_RED;
     else if (green_fits) color = COLOR_GREEN;
     else if (yellow_fits) color = COLOR_YELLOW;
     else color = COLOR_RED;
 
-    next_state = '{mark_red: c3_state_q.mark_red, committed: c_level, excess: e_level};
+    next_state = '{mark_red: c3_mark_red_q, committed: c_level, excess: e_level};
     if (c3_consume_q) begin
       if (color == COLOR_GREEN) begin
-        next_state.committed = token_t'(c_full ? cbs_left : c_fill_left);
+        next_state.committed = token_t'(c_full ? c3_cbs_left_q : c_fill_left);
       end
       if (color == COLOR_YELLOW) begin
-        next_state.excess = token_t'(e_full ? ebs_left : (spill ? spill_left : e_fill_left));
+        next_state.excess = token_t'(e_full ? c3_ebs_left_q : (spill ? spill_left : e_fill_left));
       end
       if ((color == COLOR_RED) && c3_mark_red_enable_q) next_state.mark_red = 1'b1;
     end
