@@ -1,8 +1,9 @@
-# Words: TOP SDC FILELIST OUTDIR THREADS HIERARCHY LIBERTY..
-# HIERARCHY is flat, or units to count cells and area by module.
+# Words: TOP SDC FILELIST OUTDIR THREADS HIERARCHY AIM LIBERTY..
+# HIERARCHY is flat, or units to count cells and area by module. AIM is the
+# share of the period that the layout estimate is sized to.
 
-lassign $argv top sdc file_list out_dir threads hierarchy
-set libraries [lrange $argv 6 end]
+lassign $argv top sdc file_list out_dir threads hierarchy aim
+set libraries [lrange $argv 7 end]
 
 # FILE LISTS
 # Reads -F lists as the simulator does: paths count from the list's folder.
@@ -58,7 +59,7 @@ set_design_rules -same_polarity
 
 # Buffer trees for wide nets go into the netlist, so that the timing reports
 # of the netlist see the fan-out that layout will see.
-set_layout_estimate -figures {pin_trees 4 hand_over 0}
+set_layout_estimate -figures [list pin_trees 4 hand_over 0 aim $aim]
 
 # Kept modules get budgets at their borders, which distort the timing, so the
 # timing run is flat and a second run counts area by module.
