@@ -53,6 +53,10 @@ Synthesis gives two figures, and we report both:
   alone. It is stricter on paths that synthesis sized tightly, so we use it to
   list the paths that are closest to the clock.
 
+Both variants must meet the core clock by both figures. The drive bridge is
+sized to 93% of the core period under the estimate, for the reason given in
+the sixth run, and its slack is reported against the full period.
+
 Results
 -------
 
@@ -122,9 +126,16 @@ The paths with the least slack by the estimate are these.
 Area by unit
 ------------
 
-The area comes from a second run that keeps every module, so that cells
-can be counted by unit. Its total differs from the flat run by under 0.3%.
-Cell counts are per instance.
+The figures below come from runs that keep every module
+(``make synth-cell_switch SYN_HIERARCHY=units`` and
+``make synth-drive_bridge SYN_HIERARCHY=units``, 4 threads each), on the tree
+of the sixth run before its meter change, and so before the lane FIFO and
+stream gate changes that follow it. Cells and flops are per instance, area
+and macros for all instances of a unit. The totals differ from the flat runs
+by under 1%, and the timing of these runs is not used. The cell switch took
+558 s of CPU and 6.7 GB, the drive bridge 238 s and 2.1 GB.
+
+Cell switch (3,057,283 cells, 714,742 flops, 987,603 um2):
 
 .. list-table::
    :header-rows: 1
@@ -132,60 +143,191 @@ Cell counts are per instance.
    * - Unit
      - Instances
      - Cells each
+     - Flops each
      - Area in all (um2)
-     - Macros
+     - Macros in all
+   * - Egress (``mtn_egress``)
+     - 1
+     - 1,166,082
+     - 247,509
+     - 299,088
+     - 20 fakeram7_256x256, 80 fakeram7_256x32, 128 fakeregfile_128x64,
+       4 fakeregfile_64x64
    * - Store (``mtn_store``)
      - 1
-     - 152,165
-     - 129,573
-     - 256 fakeram7_256x32, 67 fakeregfile_128x64
+     - 526,936
+     - 120,083
+     - 284,467
+     - 32 fakeram7_2048x39, 323 fakeregfile_128x64, 31 fakeregfile_64x64
+   * - Statistics (``mtn_stats``)
+     - 1
+     - 26,036
+     - 4,953
+     - 115,409
+     - 23 fakeram7_2048x39, 126 fakeregfile_128x64
+   * - Forwarding (``mtn_fwd_pipeline``)
+     - 1
+     - 57,826
+     - 12,044
+     - 95,167
+     - 26 fakeram7_2048x39
    * - 1G port (``mtn_port``)
      - 8
-     - 89,750
-     - 106,913
+     - 123,366
+     - 32,404
+     - 149,529
      - none
    * - 10G port (``mtn_port``)
      - 2
-     - 91,329
-     - 27,481
+     - 130,165
+     - 32,686
+     - 38,943
      - none
-   * - Statistics (``mtn_stats``)
-     - 1
-     - 26,926
-     - 86,591
-     - 140 fakeram7_256x32, 126 fakeregfile_128x64
-   * - Egress (``mtn_egress``)
-     - 1
-     - 204,782
-     - 68,998
-     - 131 fakeregfile_128x64, 4 fakeregfile_32x46
-   * - Forwarding (``mtn_fwd_pipeline``)
-     - 1
-     - 60,473
-     - 63,278
-     - 160 fakeram7_256x32
    * - Time (``mtn_time_unit``)
      - 1
-     - 13,415
-     - 2,243
+     - 14,640
+     - 4,173
+     - 2,566
      - none
    * - Host timestamp FIFO (``mtn_ts_fifo``)
      - 1
-     - 1,887
-     - 640
-     - 4 fakeregfile_32x46
+     - 1,838
+     - 512
+     - 758
+     - 2 fakeregfile_64x64
    * - Registers (``mtn_regs``)
      - 1
-     - 2,410
-     - 425
+     - 3,561
+     - 821
+     - 605
+     - none
+   * - Reset synchronizers (``mtn_reset_sync``)
+     - 21
+     - 3
+     - 2
+     - 17
      - none
 
-The 888 macros take 281,076 um2, which is 58% of the area. The ports are
-mostly flops: their line-side FIFOs are flop arrays, and the largest (a tx
-lane FIFO of 32 words of 198 bits, 6,336 bits) is above the 4,096-bit limit
-up to which synthesis builds memories from flops by default. We raised that
-limit to 8,192 bits. Only these FIFOs use it, because every other array over
-4,096 bits goes through the RAM wrapper.
+The cell switch has 795 macros: 81 of 2,048 x 39, 20 of 256 x 256, 80 of
+256 x 32, 577 register files of 128 x 64 and 37 of 64 x 64.
+
+Drive bridge (825,427 cells, 201,041 flops, 233,522 um2):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Instances
+     - Cells each
+     - Flops each
+     - Area in all (um2)
+     - Macros in all
+   * - Store (``mtn_store``)
+     - 1
+     - 238,225
+     - 61,615
+     - 62,694
+     - 8 fakeram_256x128, 39 fakeregfile_128x64, 15 fakeregfile_64x64
+   * - Egress (``mtn_egress``)
+     - 1
+     - 253,917
+     - 56,387
+     - 61,614
+     - 4 fakeram7_256x256, 16 fakeram7_256x32, 16 fakeregfile_128x64,
+       4 fakeregfile_64x64
+   * - Forwarding (``mtn_fwd_pipeline``)
+     - 1
+     - 39,094
+     - 7,916
+     - 47,223
+     - 10 fakeram7_2048x39, 24 fakeram7_256x32
+   * - 1G port (``mtn_port``)
+     - 2
+     - 123,582
+     - 32,404
+     - 37,346
+     - none
+   * - Statistics (``mtn_stats``)
+     - 1
+     - 21,707
+     - 4,802
+     - 20,379
+     - 7 fakeram_256x128, 28 fakeregfile_128x64
+   * - Time (``mtn_time_unit``)
+     - 1
+     - 14,568
+     - 4,173
+     - 2,547
+     - none
+   * - Host timestamp FIFO (``mtn_ts_fifo``)
+     - 1
+     - 1,695
+     - 508
+     - 753
+     - 2 fakeregfile_64x64
+   * - Registers (``mtn_regs``)
+     - 1
+     - 3,144
+     - 821
+     - 562
+     - none
+   * - Reset synchronizers (``mtn_reset_sync``)
+     - 5
+     - 3
+     - 2
+     - 4
+     - none
+
+The drive bridge has 173 macros: 10 of 2,048 x 39, 4 of 256 x 256, 40 of
+256 x 32, 15 of 256 x 128, 83 register files of 128 x 64 and 21 of 64 x 64.
+
+Flop arrays over 4,096 bits
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The RAM wrapper builds arrays of up to 4,096 bits from flops and larger ones
+from macros. We counted the flops of every register array in the netlists
+of the runs above. These arrays are larger than 4,096 bits and still built
+from flops:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Cell switch
+     - Drive bridge
+     - Reason
+   * - Tx lane crossing FIFO (``mtn_port``, ``g_tx_lane[*].u_fifo.memory_q``),
+       32 words of 198 bits
+     - 20 of 6,208 flops
+     - 4 of 6,208 flops
+     - The words are written in the core clock and read in the tx clock, and
+       the PDK has no RAM with two clocks. Synthesis removes four bits of
+       every word. Its memory limit of 8,192 bits is set for these FIFOs.
+   * - Head copy of each queue (``u_queue_mgr.head_copy_q``), 88 queues of
+       166 bits
+     - 14,608
+     - 3,984 (24 queues)
+     - The scheduler reads the wire length of every head copy in every cycle,
+       and a dequeue sends the copy from these flops while the RAM reads the
+       entry behind it.
+   * - Last update time of each meter (``u_meter.last_q``), 256 of 32 bits
+     - 8,192
+     - 1,024 (32 meters)
+     - Each cycle reads it for the frame and for the idle scan and writes it
+       for the frame and for a table write. The elapsed time must also be
+       ready when the state read returns.
+   * - Last latest start of each line queue (``u_latest.last_latest_q``), 80
+       of 64 bits
+     - 5,120
+     - 1,024 (16 queues)
+     - A copy reads the entry of its queue and writes it back in one cycle, so
+       the next copy of the queue, one cycle later, sees it.
+   * - Stream gate configuration (``u_gates.cfg_q``), 32 gates of 154 bits
+     - 4,928
+     - 1,232 (8 gates)
+     - Every gate's enable and admin state are read in every cycle, and a
+       frame check reads its own gate's fields in the same cycle as a
+       register access reads another gate's.
 
 Failing paths
 -------------
@@ -639,8 +781,8 @@ A last run of the drive bridge alone with that change (970,563 cells,
 layout and by 220 ps on ideal clocks at 56 endpoints: 47 in the meter
 (stage 3 from ``c3_state_q`` at -220 ps, the product flags at -195 ps) and
 9 in the port gate timelines (-64 ps). The same meter meets in the cell
-switch and alone, so its sizing in the small design differs, and we did not
-find out why. The cell switch was not synthesized again.
+switch and alone. The sixth run below gives the reason. The cell switch was
+not synthesized again.
 
 Policing unit with the shared stream gate engine
 ------------------------------------------------
@@ -681,6 +823,104 @@ commit, the scheduler and the tx tracker. The returned-copy select of
 copies moved to a store per lane in the tx tracker, and the overrun end has
 one more pipeline stage.
 
+Sixth run, the drive bridge
+---------------------------
+
+The drive bridge missed the core clock on ideal clocks in every run of this
+note, while the cell switch met it with the same meter. The reason is the
+aim of synthesis, not the meter's sizes. Synthesis sizes every path to just
+meet its aim and gives the rest of the time to area. As its manual
+describes, where only one clock group can miss, it aims at the layout
+estimate alone. Where two groups can miss, as the core clock and the 10G
+receive clocks of the cell switch, it aims at the lower of the estimate and
+the netlist timing on ideal clocks. The bridge's only line clocks are 1G
+clocks with about 1.6 ns to spare, so its core clock is sized by the
+estimate alone. The netlist timing leaves the buffering of wide logic nets
+to layout, which the estimate counts, and reads up to 200 ps worse on paths
+at the estimate's edge. In the meter such a net is each bit of the elapsed
+time, which drives about 50 gates of the two products.
+
+The bridge's smaller sizes change one thing in the meter: its configuration
+and state RAMs (32 entries) are flop arrays instead of register-file macros.
+Their read mux is in stage 1, behind the read register, so it does not reach
+the loop, and the meter alone at 32 meters meets the estimate as it does at
+256.
+
+We changed the meter and the synthesis aim of the bridge:
+
+* Meter (``mtn_psfp_meter``). The loop back from stage 3 passes only the
+  forwarding select in stage 2, so stage 2 now also sums the state with the
+  configuration terms (committed less CBS, the levels less the length, excess
+  plus committed less CBS, and so on). Stage 3 adds at most the two refills
+  to these registered partial sums, one carry-save level and one adder where
+  there were three levels and one adder. The product is built only up to bit
+  40. A refill fills any bucket when the leading ones of rate and time add
+  up to 40 or more, or else when bit 40 is set, so the multiplier's carry
+  network ends at bit 40. The loop keeps its two cycles and the meter its
+  latency. A testbench outside the tree ran the old and the new meter side
+  by side on 320,000 random frames in two runs, with idle-time widths of 20
+  and 32 bits, 7,400 full committed refills, 7,200 full excess refills and
+  84,000 spills, and found no difference in color, drop, written state or
+  table reads.
+* Synthesis aims the bridge's layout estimate at 93% of the core period
+  (``tools/tools.mk``). The reported slack is still against the full period
+  of 2,778 ps. The cell switch keeps the full period as its aim.
+
+The port gate timelines, which failed in the fifth run, had no failing
+endpoint in any run of this tree, so ``mtn_gate_timeline`` is unchanged.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Make target, tree
+     - Cells, flops
+     - Area (um2)
+     - Core clock by the estimate
+     - Ideal clocks, failing endpoints, worst slack
+   * - A
+     - ``make synth-drive_bridge SYN_THREADS=4``, before the meter change
+     - 833,601, 201,523
+     - 233,382
+     - missed by 11 ps
+     - 50, -196 ps
+   * - B
+     - the same, with the meter change
+     - 833,413, 201,737
+     - 233,419
+     - met, +18 ps
+     - 110, -97 ps
+   * - C
+     - the same, with the meter change and an aim of 93%
+     - 838,463, 201,737
+     - 233,727
+     - met, +162 ps
+     - 0, +75 ps
+   * - D
+     - ``make synth-drive_bridge SYN_THREADS=4`` on the committed tree
+     - 838,463, 201,737
+     - 233,727
+     - met, +162 ps
+     - 0, +75 ps
+
+Each run took 190 to 240 s of CPU and up to 2.7 GB. The line clocks met in
+every run with at least 1.59 ns to spare. Runs C and D wrote the same
+netlist. In run D the least slack by the estimate is 162 ps, in meter stage
+1 (from the filter RAM through the last update time to ``c2_elapsed_q``),
+which is 33 ps short of the aim. The least slack on ideal clocks is 75 ps,
+and the cells grew by 0.6% and the area by 0.1% over run B.
+
+In run A the meter had 46 failing endpoints (stage 3 from ``c3_state_q`` at
+-196 ps, the product flags at -129 ps), the host transmit FIFO 3
+(``m_axis_tready_i`` to ``u_host_tx.u_words`` at -187 ps) and a port gate
+remainder unit 1 (-29 ps). In run B the meter improved to -65 ps and 22
+endpoints, but paths elsewhere moved to the edge of the estimate and failed
+instead: 76 endpoints in the port gate remainder
+units (``u_remain``, -97 ps), 7 in the stream gates (-73 ps), 4 in the tx
+tracker and 1 in a shaper. Each of them meets by the estimate and fails on
+ideal clocks only where synthesis has sized it to the estimate's edge, so we
+changed the aim rather than these paths.
+
 Notes
 -----
 
@@ -701,6 +941,8 @@ Notes
   third run has 755, 32 of them in the cell buffer.
 * The other units were being changed while we ran synthesis, so the figures
   hold for the tree of the last run only.
+* The flop counts of the arrays over 4,096 bits come from the register names
+  of the netlists, grouped by array.
 
 Not run
 -------
