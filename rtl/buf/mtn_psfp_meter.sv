@@ -76,8 +76,8 @@ module mtn_psfp_meter
   logic                       c3_drop_yellow_q;
   logic                       c3_mark_red_enable_q;
   logic                       c3_mark_red_q;
-  token_t                     c3_refill_c_q;
-  token_t                     c3_refill_e_q;
+  logic         [  TOKEN_W:0] c3_refill_c_q;
+  logic         [  TOKEN_W:0] c3_refill_e_q;
   logic                       c3_refill_c_full_q;  // the refill fills any bucket
   logic                       c3_refill_e_full_q;
 
@@ -230,15 +230,18 @@ module mtn_psfp_meter
   end
 
   // STAGE 2: refill amounts and partial sums
-  // An amount at or above 2^TOKEN_W fills any bucket. The product is built
-  // only up to that bit, and the leading ones of rate and time tell the
-  // larger amounts, to keep the carry network of the multiplier short.
+  // A refill at or above 2^(TOKEN_W+1) fills either bucket, and with
+  // coupling its overflow fills the excess bucket too, because CBS + EBS is
+  // below that. The product is built only up to that bit, and the leading
+  // ones of rate and time tell the larger amounts, to keep the carry network
+  // of the multiplier short.
   //
   // The loop back from stage 3 passes only the forwarding select here, so
   // the terms of stage 3 that need no refill are summed with the state in
-  // this stage. The widest sum is below 2^42, so with a sign bit on top every
+  // this stage. The widest sum is below 2^43, so with a sign bit on top every
   // difference fits SUM_W bits, and the sums wrap alike in either stage.
-  localparam int unsigned PRODUCT_W = TOKEN_W + 1;
+  localparam int unsigned REFILL_W = TOKEN_W + 1;
+  localparam int unsigned PRODUCT_W = REFILL_W + 1;
   localparam int unsigned SUM_W = TOKEN_W + 4;
   localparam int unsigned LEAD_IN_W = (RATE_W > AGE_W) ? RATE_W : AGE_W;
   localparam int unsigned LEAD_W = $clog2(LEAD_IN_W) + 1;
@@ -255,13 +258,13 @@ module mtn_psfp_meter
   endfunction
 
   // A product of rate and time with leading ones at k and j lies in
-  // [2^(k+j), 2^(k+j+2)), so it is full when k + j reaches TOKEN_W, and below
-  // 2^(TOKEN_W+1) otherwise, where its top built bit decides.
+  // [2^(k+j), 2^(k+j+2)), so it is full when k + j reaches REFILL_W, and
+  // below 2^(REFILL_W+1) otherwise, where its top built bit decides.
   function automatic logic refill_full(rate_t rate, logic [AGE_W-1:0] elapsed,
                                        logic [PRODUCT_W-1:0] product);
     logic [LEAD_W-1:0] lead_sum;
     lead_sum = leading_one(LEAD_IN_W'(rate)) + leading_one(LEAD_IN_W'(elapsed));
-    return ((rate != '0) && (elapsed != '0) && (32'(lead_sum) >= TOKEN_W)) || product[PRODUCT_W-1];
+    return ((rate != '0) && (elapsed != '0) && (32'(lead_sum) >= REFILL_W)) || product[PRODUCT_W-1];
   endfunction
 
   meter_state_t                 c2_state;
@@ -317,8 +320,8 @@ module mtn_psfp_meter
     c3_drop_yellow_q     <= cfg_rdata.drop_yellow;
     c3_mark_red_enable_q <= cfg_rdata.mark_red_enable;
     c3_mark_red_q        <= c2_state.mark_red;
-    c3_refill_c_q        <= product_c[TOKEN_W-1:0];
-    c3_refill_e_q        <= product_e[TOKEN_W-1:0];
+    c3_refill_c_q        <= product_c[REFILL_W-1:0];
+    c3_refill_e_q        <= product_e[REFILL_W-1:0];
     c3_refill_c_full_q   <= refill_full(cfg_rdata.cir, c2_elapsed_q, product_c);
     c3_refill_e_full_q   <= refill_full(cfg_rdata.eir, c2_elapsed_q, product_e);
 
@@ -341,13 +344,11 @@ module mtn_psfp_meter
   // Every sum adds at most the two refills to a partial sum of stage 2, and
   // the results are selected afterwards.
   //
-  // A refill that reached 2^TOKEN_W fills its bucket whatever the level, so
-  // the full flags act only in the final selects. The sums take the low
-  // product bits, and the spill into the excess bucket is also formed with a
-  // committed refill of exactly 2^TOKEN_W.
+  // A refill that reached 2^REFILL_W fills its bucket whatever the level, so
+  // the full flags act only in the final selects, and the sums take the low
+  // product bits.
   sum_t         refill_c;
   sum_t         refill_e;
-  sum_t         refill_full_tokens;
   sum_t         c_fill;  // committed plus its refill
   sum_t         c_beyond;  // c_fill - cbs - 1
   sum_t         c_fill_left;  // c_fill - length
@@ -357,12 +358,6 @@ module mtn_psfp_meter
   sum_t         e_spill_fill;  // e_fill plus the committed overflow
   sum_t         e_spill_over;  // e_spill_fill - ebs
   sum_t         e_spill_left;  // e_spill_fill - length
-  sum_t         e_full_spill_fill;  // the same three with a full committed refill
-  sum_t         e_full_spill_over;
-  sum_t         e_full_spill_left;
-  sum_t         spill_fill;
-  sum_t         spill_over;
-  sum_t         spill_left;
   logic         c_full;
   logic         spill;
   logic         e_full;
@@ -375,7 +370,6 @@ module mtn_psfp_meter
 
   assign refill_c = SUM_W'(c3_refill_c_q);
   assign refill_e = SUM_W'(c3_refill_e_q);
-  assign refill_full_tokens = SUM_W'(1) << TOKEN_W;
 
   // side-by-side sums
   assign c_fill = c3_committed_q + refill_c;
@@ -387,26 +381,21 @@ module mtn_psfp_meter
   assign e_spill_fill = c3_spill_fill_base_q + refill_e + refill_c;
   assign e_spill_over = c3_spill_over_base_q + refill_e + refill_c;
   assign e_spill_left = c3_spill_left_base_q + refill_e + refill_c;
-  assign e_full_spill_fill = c3_spill_fill_base_q + refill_e + refill_full_tokens;
-  assign e_full_spill_over = c3_spill_over_base_q + refill_e + refill_full_tokens;
-  assign e_full_spill_left = c3_spill_left_base_q + refill_e + refill_full_tokens;
 
   // levels after the refill
-  // A full excess refill leaves the excess bucket full with or without a
-  // spill, so its flag only forces e_full.
+  // A full excess refill, or a spill of a full committed refill, leaves the
+  // excess bucket full, so those flags only force e_full.
   assign c_full = c3_refill_c_full_q || !c_beyond[SUM_W-1];
   assign spill = c3_coupled_q && c_full;
-  assign spill_fill = c3_refill_c_full_q ? e_full_spill_fill : e_spill_fill;
-  assign spill_over = c3_refill_c_full_q ? e_full_spill_over : e_spill_over;
-  assign spill_left = c3_refill_c_full_q ? e_full_spill_left : e_spill_left;
-  assign e_full = c3_refill_e_full_q || (spill ? !spill_over[SUM_W-1] : !e_over[SUM_W-1]);
+  assign e_full = c3_refill_e_full_q || (spill && c3_refill_c_full_q) ||
+      (spill ? !e_spill_over[SUM_W-1] : !e_over[SUM_W-1]);
 
   assign c_level = token_t'(c_full ? c3_cbs_tokens_q : c_fill);
-  assign e_level = token_t'(e_full ? c3_ebs_tokens_q : (spill ? spill_fill : e_fill));
+  assign e_level = token_t'(e_full ? c3_ebs_tokens_q : (spill ? e_spill_fill : e_fill));
 
   assign green_fits = !c3_yellow_q && (c_full ? !c3_cbs_left_q[SUM_W-1] : !c_fill_left[SUM_W-1]);
   assign yellow_fits = e_full ? !c3_ebs_left_q[SUM_W-1] :
-      (spill ? !spill_left[SUM_W-1] : !e_fill_left[SUM_W-1]);
+      (spill ? !e_spill_left[SUM_W-1] : !e_fill_left[SUM_W-1]);
 
   always_comb begin
     if (c3_mark_red_q) color = COLOR_RED;
@@ -420,7 +409,7 @@ module mtn_psfp_meter
         next_state.committed = token_t'(c_full ? c3_cbs_left_q : c_fill_left);
       end
       if (color == COLOR_YELLOW) begin
-        next_state.excess = token_t'(e_full ? c3_ebs_left_q : (spill ? spill_left : e_fill_left));
+        next_state.excess = token_t'(e_full ? c3_ebs_left_q : (spill ? e_spill_left : e_fill_left));
       end
       if ((color == COLOR_RED) && c3_mark_red_enable_q) next_state.mark_red = 1'b1;
     end
