@@ -40,11 +40,11 @@ SYN_HIERARCHY ?= flat
 # Share of the period that gatesyn aims at, by top. Where no clock but the
 # core clock can miss, as in the drive bridge, gatesyn sizes that clock by its
 # layout estimate alone (the aim of FLOW-040), and the netlist's own timing,
-# which leaves the buffering of wide logic nets to layout, reads up to 200 ps
-# worse at the estimate's edge. The bridge therefore aims at 93% of the period.
+# which leaves the buffering of wide logic nets to layout, reads up to 280 ps
+# worse at the estimate's edge. The bridge therefore aims at 90% of the period.
 # In the cell switch the 10G receive clocks can miss too, so gatesyn sizes by
 # the lower of both figures at the full period.
-SYN_AIM_mtn_drive_bridge ?= 0.93
+SYN_AIM_mtn_drive_bridge ?= 0.90
 syn_aim = $(or $(SYN_AIM_$(1)),1)
 syn_run = $(SYN) tools/synth.tcl $(1) $(2) $(3) $(4) $(SYN_THREADS) $(SYN_HIERARCHY) $(call syn_aim,$(1)) \
   $(SYN_LIBS) > $(4)/synth.log 2>&1
