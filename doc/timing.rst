@@ -54,7 +54,7 @@ Synthesis gives two figures, and we report both:
   list the paths that are closest to the clock.
 
 Both variants must meet the core clock by both figures. The drive bridge is
-sized to 93% of the core period under the estimate, for the reason given in
+sized to 90% of the core period under the estimate, for the reason given in
 the sixth run, and its slack is reported against the full period.
 
 Results
@@ -128,12 +128,13 @@ Area by unit
 
 The figures below come from runs that keep every module
 (``make synth-cell_switch SYN_HIERARCHY=units`` and
-``make synth-drive_bridge SYN_HIERARCHY=units``, 4 threads each), on the tree
-of the sixth run before its meter change, and so before the lane FIFO and
-stream gate changes that follow it. Cells and flops are per instance, area
-and macros for all instances of a unit. The totals differ from the flat runs
-by under 1%, and the timing of these runs is not used. The cell switch took
-558 s of CPU and 6.7 GB, the drive bridge 238 s and 2.1 GB.
+``make synth-drive_bridge SYN_HIERARCHY=units``, 4 threads each), on the
+tree of the sixth run before its meter change, and so before the lane FIFO
+and stream gate changes that follow it. Cells and flops are per instance,
+area and macros for all instances of a unit. The bridge's total is 1% below
+its flat run of the same tree (run A of the sixth run), and the timing of
+these runs is not used. The cell switch took 558 s of CPU and 6.7 GB, the
+drive bridge 238 s and 2.1 GB.
 
 Cell switch (3,057,283 cells, 714,742 flops, 987,603 um2):
 
@@ -827,18 +828,18 @@ Sixth run, the drive bridge
 ---------------------------
 
 The drive bridge missed the core clock on ideal clocks in every run of this
-note, while the cell switch met it with the same meter. The reason is the
-aim of synthesis, not the meter's sizes. Synthesis sizes every path to just
-meet its aim and gives the rest of the time to area. As its manual
-describes, where only one clock group can miss, it aims at the layout
+note, while the cell switch met it in the fifth run with the same meter. The
+reason is the aim of synthesis, not the meter's sizes. Synthesis sizes every
+path to just meet its aim and gives the rest of the time to area. As its
+manual describes, where only one clock group can miss, it aims at the layout
 estimate alone. Where two groups can miss, as the core clock and the 10G
 receive clocks of the cell switch, it aims at the lower of the estimate and
 the netlist timing on ideal clocks. The bridge's only line clocks are 1G
-clocks with about 1.6 ns to spare, so its core clock is sized by the
-estimate alone. The netlist timing leaves the buffering of wide logic nets
-to layout, which the estimate counts, and reads up to 200 ps worse on paths
-at the estimate's edge. In the meter such a net is each bit of the elapsed
-time, which drives about 50 gates of the two products.
+clocks with 1.2 ns or more to spare, so its core clock is sized by the
+estimate alone. The netlist timing leaves the buffering of wide logic nets to
+layout, which the estimate counts, and reads up to 280 ps worse on paths at
+the estimate's edge. In the meter such a net is each bit of the elapsed time,
+which drives about 50 gates of the two products.
 
 The bridge's smaller sizes change one thing in the meter: its configuration
 and state RAMs (32 entries) are flop arrays instead of register-file macros.
@@ -854,17 +855,28 @@ We changed the meter and the synthesis aim of the bridge:
   plus committed less CBS, and so on). Stage 3 adds at most the two refills
   to these registered partial sums, one carry-save level and one adder where
   there were three levels and one adder. The product is built only up to bit
-  40. A refill fills any bucket when the leading ones of rate and time add
-  up to 40 or more, or else when bit 40 is set, so the multiplier's carry
-  network ends at bit 40. The loop keeps its two cycles and the meter its
-  latency. A testbench outside the tree ran the old and the new meter side
-  by side on 320,000 random frames in two runs, with idle-time widths of 20
-  and 32 bits, 7,400 full committed refills, 7,200 full excess refills and
-  84,000 spills, and found no difference in color, drop, written state or
-  table reads.
-* Synthesis aims the bridge's layout estimate at 93% of the core period
+  41. A refill counts as full when the leading ones of rate and time add up
+  to 41 or more, or else when bit 41 is set, so the multiplier's carry
+  network ends at bit 41 instead of bit 55. The loop keeps its two cycles and
+  the meter its latency.
+* Meter overflow. The old meter took a committed refill of 2^40 tokens or more
+  as exactly 2^40 tokens in the overflow to the excess bucket. Where CBS and
+  EBS add up to more than 2^40 tokens (1 MiB), that left the excess bucket
+  short. For example, with CBS = EBS = 1,048,575 bytes, coupling, CIR at 16
+  bytes a cycle and 2^20 idle cycles, it then held 718 bytes where the rule of
+  the policing interface gives 1,048,575. A full refill is now one of 2^41
+  tokens or more, above CBS + EBS, so the overflow is exact below it and fills
+  the excess bucket above it.
+* Synthesis aims the bridge's layout estimate at 90% of the core period
   (``tools/tools.mk``). The reported slack is still against the full period
   of 2,778 ps. The cell switch keeps the full period as its aim.
+
+A testbench outside the tree ran the old and the new meter side by side on
+random frames, with bucket sizes that add up to at most 1 MiB, and found no
+difference in color, drop, written state or table reads: 320,000 frames in
+two runs, with idle-time widths of 20 and 32 bits, 7,661 committed and
+7,733 excess refills of 2^40 tokens or more, and 84,445 spills. The example
+above gives 1,048,575 bytes in the new meter.
 
 The port gate timelines, which failed in the fifth run, had no failing
 endpoint in any run of this tree, so ``mtn_gate_timeline`` is unchanged.
@@ -885,41 +897,110 @@ endpoint in any run of this tree, so ``mtn_gate_timeline`` is unchanged.
      - missed by 11 ps
      - 50, -196 ps
    * - B
-     - the same, with the meter change
+     - the same, with the meter's stages changed
      - 833,413, 201,737
      - 233,419
      - met, +18 ps
      - 110, -97 ps
    * - C
-     - the same, with the meter change and an aim of 93%
+     - the same as B, with an aim of 93%
      - 838,463, 201,737
      - 233,727
      - met, +162 ps
      - 0, +75 ps
    * - D
-     - ``make synth-drive_bridge SYN_THREADS=4`` on the committed tree
+     - ``make synth-drive_bridge SYN_THREADS=4``, the tree of C
      - 838,463, 201,737
      - 233,727
      - met, +162 ps
      - 0, +75 ps
+   * - E
+     - before the meter change, with an aim of 93%
+     - 837,882, 201,523
+     - 233,681
+     - met, +233 ps
+     - 1, -42 ps
+   * - F
+     - with the meter's stages and overflow changed, an aim of 93%
+     - 836,388, 201,739
+     - 233,640
+     - met, +202 ps
+     - 13, -57 ps
+   * - G
+     - the same as F, with an aim of 90%
+     - 835,771, 201,739
+     - 233,665
+     - met, +306 ps
+     - 0, +31 ps
+   * - H
+     - ``make synth-drive_bridge SYN_THREADS=4``, the tree of G
+     - 835,771, 201,739
+     - 233,665
+     - met, +306 ps
+     - 0, +31 ps
 
-Each run took 190 to 240 s of CPU and up to 2.7 GB. The line clocks met in
-every run with at least 1.59 ns to spare. Runs C and D wrote the same
-netlist. In run D the least slack by the estimate is 162 ps, in meter stage
-1 (from the filter RAM through the last update time to ``c2_elapsed_q``),
-which is 33 ps short of the aim. The least slack on ideal clocks is 75 ps,
-and the cells grew by 0.6% and the area by 0.1% over run B.
+Runs B, C, E, F and G were made with a copy of the tree and its scripts in the
+build folder, A, D and H with the committed tree. Each run took 190 to 240 s
+of CPU and up to 2.7 GB. The line clocks met in every run with at least 1.2 ns
+to spare. Runs C and D wrote the same netlist, and so did G and H. Run E shows
+that the aim alone is not enough, because the full flag of the old product
+(``c2_elapsed_q`` to ``c3_refill_c_full_q``) still misses. In run F the exact
+overflow changed the meter's stage 3 a little, and 13 of its endpoints missed
+by up to 57 ps, which led to the aim of 90%. In run G the least slack by the
+estimate is 28 ps against the aim, in a port gate run table and in meter stage
+2, and on ideal clocks 31 ps, so the bridge meets with little room. Run G has
+0.3% more cells and 0.1% more area than run B.
 
 In run A the meter had 46 failing endpoints (stage 3 from ``c3_state_q`` at
 -196 ps, the product flags at -129 ps), the host transmit FIFO 3
 (``m_axis_tready_i`` to ``u_host_tx.u_words`` at -187 ps) and a port gate
 remainder unit 1 (-29 ps). In run B the meter improved to -65 ps and 22
 endpoints, but paths elsewhere moved to the edge of the estimate and failed
-instead: 76 endpoints in the port gate remainder
-units (``u_remain``, -97 ps), 7 in the stream gates (-73 ps), 4 in the tx
-tracker and 1 in a shaper. Each of them meets by the estimate and fails on
-ideal clocks only where synthesis has sized it to the estimate's edge, so we
-changed the aim rather than these paths.
+instead: 76 endpoints in the port gate remainder units (``u_remain``,
+-97 ps), 7 in the stream gates (-73 ps), 4 in the tx tracker and 1 in a
+shaper. Each of them meets by the estimate and fails on ideal clocks only
+where synthesis has sized it to the estimate's edge, so we changed the aim
+rather than these paths.
+
+Cell switch in this tree
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+We synthesized the cell switch flat once, with the meter's stages changed
+and before the overflow change, at the full period
+(``make synth-cell_switch SYN_THREADS=4``). It took 1,175 s of CPU and 34
+minutes on a loaded machine. It has 3,014,473 cells, of which 713,472 are
+flops, and 983,612 um2. The core clock misses by 63 ps by the estimate and
+by 197 ps on ideal clocks, at 83 endpoints. The line clocks meet with at
+least 617 ps (``xgmii_rx1``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Failing endpoints
+     - Worst slack (ps)
+     - Worst path
+   * - Commit admission (``u_commit.u_admit``)
+     - 13
+     - -197
+     - ``u_commit.a`` to ``u_admit.ft_entry_o``, ``sev_o``, ``refused_o``
+   * - Port gate remainder units (``u_remain``)
+     - 46
+     - -163
+     - ``elapsed3_q`` to ``hold_limited_o`` and ``remain_o``
+   * - Port gate step (``u_step``)
+     - 3
+     - -83
+     - ``step_slot_q`` to ``step_key_q``
+   * - Meter (``u_meter``)
+     - 21
+     - -58
+     - stage 3 to ``r4_state_q``, and the committed full flag
+
+Because the estimate misses, synthesis sized the whole core clock to what it
+could reach, so the meter's endpoints may follow from the two worst units.
+The commit admission and the gate units are outside this change. The cell
+switch has not been synthesized with the overflow change.
 
 Notes
 -----
@@ -951,3 +1032,5 @@ Not run
   is known to differ from a layout by a few percent either way.
 * Hold timing and the fast corner. Synthesis times setup at one corner only.
 * Equivalence of the netlist with the RTL and a simulation of the netlist.
+* A flat synthesis of the cell switch with the meter's overflow change, and
+  a cell switch that meets the core clock in this tree (see the sixth run).
