@@ -782,8 +782,9 @@ the pins, so that the pipeline behind the pins adds nothing.
   replica time takes part in that sum before it is dropped.
 - Transmit: the time of the tx clock edge that launches the first byte after
   the SFD, or after the SMD-S of a preemptable frame's first fragment (GMII),
-  or the column holding it (XGMII) onto the pins. XGMII transmit always
-  starts on lane 0.
+  or the column holding it (XGMII) onto the pins. A copy that starts on lane
+  4 is stamped with the column edge, 3.2 ns before the wire time of its
+  first byte.
 
 With a replica within one line period of the master, every stamp is within
 one line period of the wire time of that byte. A frame that starts before the
