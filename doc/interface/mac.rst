@@ -1009,7 +1009,10 @@ Resets
   service and the core is ready, and then starts with the first word of the
   next copy.
 - Increments gathered in the line domains during a core reset are kept and
-  counted after it.
+  counted after it. A line domain sees the reset as soon as it is asserted
+  and sends no increment until two of its clocks after the reset ends. An
+  increment that was already on its way to the core when the reset was
+  asserted is lost with the counters.
 - The count of records written is cleared by a core reset, and
   ``tx_written_o`` reads zero at the flush that ends it. The records lost
   with the core side belong to copies that the core has forgotten.
@@ -1101,7 +1104,7 @@ above. Both run on three seeds from a random register state of
    * - core stalled until five complete frames fill the express half of the
        core-side RAM and the first words of a sixth frame and its sideband
        entry wait in the crossing FIFOs, then an rx reset, and again with a
-       core reset
+       core reset once the sixth frame has been counted as an overflow
      - rx reset: the five frames delivered whole after the flush handshake,
        one flush pulse, the cut frame never delivered. Core reset: no word
        delivered during the reset, the RAM empty, one not-ready drop. After
