@@ -30,9 +30,22 @@ module mtn_mac_count_link #(
   logic                               send_ready;
   logic                               send;
   logic                               pending;
+  logic                               offer;
+  logic                               core_alive;  // core out of reset, line clock
+
+  // Hold the sums from the start of a core reset until two line clocks after
+  // it ends. The destination drops a transfer that meets its reset or its
+  // first three cycles after it, and the line clocks are slow enough that two
+  // of them cover those three core cycles.
+  mtn_reset_sync u_core_reset (
+      .clk_i (line_clk_i),
+      .rst_ni(core_rst_ni),
+      .rst_no(core_alive)
+  );
 
   assign pending = (sum_q != '0) || (octet_sum_q != '0);
-  assign send = pending && send_ready;
+  assign offer = pending && core_alive;
+  assign send = offer && send_ready;
 
   always_comb begin
     for (int index = 0; index < EVENTS; index++) begin
@@ -67,7 +80,7 @@ module mtn_mac_count_link #(
   ) u_sync (
       .src_clk_i  (line_clk_i),
       .src_rst_ni (line_rst_ni),
-      .src_valid_i(pending),
+      .src_valid_i(offer),
       .src_data_i ({sum_q, octet_sum_q}),
       .src_ready_o(send_ready),
       .dst_clk_i  (core_clk_i),
