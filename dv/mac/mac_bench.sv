@@ -1653,7 +1653,17 @@ module mac_bench #(
 
   task automatic scenario_core_reset_full();
     int unsigned words_during;
+    logic [31:0] overflows;
     fill_rx_path(1'b0);
+    // The sixth frame overflows a few line clocks after its first words
+    // reach the core side, as close to the reset as the write side takes to
+    // leave service. Reset once its overflow has been counted, so that the
+    // count is cleared with the others and the case has one outcome.
+    for (int polls = 0; polls < 200; polls++) begin
+      reg_access(1'b0, REG_RX_OVERFLOW, '0, overflows);
+      if (overflows == want_rx_overflow + 1) break;
+    end
+    if (overflows != want_rx_overflow + 1) fail("sixth frame never counted as an rx overflow");
     words_during = 0;
     fork
       begin
