@@ -1109,6 +1109,8 @@ above. Both run on three seeds from a random register state of
        one flush pulse, the cut frame never delivered. Core reset: no word
        delivered during the reset, the RAM empty, one not-ready drop. After
        each, a register access in the first cycle and traffic resumes.
+   * - core reset held while the frame in progress and the next one end
+     - two not-ready drops counted after the reset and no other count
    * - tx reset and core reset while copies are on the wire, in the tag
        editor, the crossing, the core-side FIFO and the sideband FIFO, with
        two new copies written from the first cycle of service

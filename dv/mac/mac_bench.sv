@@ -1787,6 +1787,30 @@ module mac_bench #(
     check_counters("after core reset");
   endtask
 
+  // Both frames end while the core is held in reset, so their drops are
+  // counted only after it
+  task automatic scenario_core_reset_long();
+    int mark;
+    queue_frame(with_fcs(make_frame(400, 16'h0800)), mark);
+    queue_gap(12);
+    queue_frame(with_fcs(make_frame(100, 16'h0800)), mark);
+    queue_gap(12);
+    repeat (100 / BYTES_PER_CYCLE + 30) @(posedge rx_clk);
+    @(posedge clk) rst_n <= 1'b0;
+    wait_rx_sent();
+    repeat (200) @(posedge clk);
+    rst_n <= 1'b1;
+    rx_in_frame = 0;
+    clear_counts();
+    want_rx_not_ready = 2;
+    repeat (100) @(posedge clk);
+    reg_write(16'h014, SOURCE_MAC[31:0]);
+    reg_write(16'h018, 32'(SOURCE_MAC[47:32]));
+    send_rx(make_frame(300, 16'h0800), SEND_GOOD);
+    wait_rx_drained();
+    check_counters("after frames that ended in a core reset");
+  endtask
+
   // Core reset in the middle of a transmitted copy
   task automatic scenario_core_reset_tx();
     keep_edit = '0;
@@ -2591,6 +2615,8 @@ module mac_bench #(
     scenario_core_reset();
     $display("%s: core reset with the rx path full", NAME);
     scenario_core_reset_full();
+    $display("%s: frames that end in a core reset", NAME);
+    scenario_core_reset_long();
     $display("%s: core reset in a tx frame", NAME);
     scenario_core_reset_tx();
 
