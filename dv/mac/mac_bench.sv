@@ -1653,7 +1653,17 @@ module mac_bench #(
 
   task automatic scenario_core_reset_full();
     int unsigned words_during;
+    logic [31:0] overflows;
     fill_rx_path(1'b0);
+    // The sixth frame overflows a few line clocks after its first words
+    // reach the core side, as close to the reset as the write side takes to
+    // leave service. Reset once its overflow has been counted, so that the
+    // count is cleared with the others and the case has one outcome.
+    for (int polls = 0; polls < 200; polls++) begin
+      reg_access(1'b0, REG_RX_OVERFLOW, '0, overflows);
+      if (overflows == want_rx_overflow + 1) break;
+    end
+    if (overflows != want_rx_overflow + 1) fail("sixth frame never counted as an rx overflow");
     words_during = 0;
     fork
       begin
@@ -1775,6 +1785,30 @@ module mac_bench #(
     send_tx(make_frame(300, 16'h0800), keep_edit);
     wait_tx_done();
     check_counters("after core reset");
+  endtask
+
+  // Both frames end while the core is held in reset, so their drops are
+  // counted only after it
+  task automatic scenario_core_reset_long();
+    int mark;
+    queue_frame(with_fcs(make_frame(400, 16'h0800)), mark);
+    queue_gap(12);
+    queue_frame(with_fcs(make_frame(100, 16'h0800)), mark);
+    queue_gap(12);
+    repeat (100 / BYTES_PER_CYCLE + 30) @(posedge rx_clk);
+    @(posedge clk) rst_n <= 1'b0;
+    wait_rx_sent();
+    repeat (200) @(posedge clk);
+    rst_n <= 1'b1;
+    rx_in_frame = 0;
+    clear_counts();
+    want_rx_not_ready = 2;
+    repeat (100) @(posedge clk);
+    reg_write(16'h014, SOURCE_MAC[31:0]);
+    reg_write(16'h018, 32'(SOURCE_MAC[47:32]));
+    send_rx(make_frame(300, 16'h0800), SEND_GOOD);
+    wait_rx_drained();
+    check_counters("after frames that ended in a core reset");
   endtask
 
   // Core reset in the middle of a transmitted copy
@@ -2581,6 +2615,8 @@ module mac_bench #(
     scenario_core_reset();
     $display("%s: core reset with the rx path full", NAME);
     scenario_core_reset_full();
+    $display("%s: frames that end in a core reset", NAME);
+    scenario_core_reset_long();
     $display("%s: core reset in a tx frame", NAME);
     scenario_core_reset_tx();
 
