@@ -660,7 +660,7 @@ module sched_bench #(
     copy_t copy;
     enqueue_t e;
     count = (length + 63) / 64;
-    if (free_cells.size() < count || next_copy_id >= 65536) return 0;
+    if (free_cells.size() < count || next_copy_id >= COPY_ID_LIMIT) return 0;
     id = next_copy_id++;
     for (int i = 0; i < count; i++) begin
       int unsigned cell_index;
@@ -676,6 +676,7 @@ module sched_bench #(
     copy.head = cell_t'(head);
     copy.edit.length = len_t'(length);
     copy.edit.rtag_seq = 16'(id);
+    copy.edit.vid = vid_t'(id >> 16);
     copy.edit.vlan_op = VLAN_KEEP;
     copy.wire_length = len_t'(length);
     copy.ingress_ts.ns = 30'(id);

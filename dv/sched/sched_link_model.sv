@@ -123,7 +123,7 @@ module sched_link_model #(
     bit chained;
     word = fifo[l][0].word;
     edit = tx_edit_t'(word.side[$bits(tx_edit_t)-1:0]);
-    id = int'(edit.rtag_seq);
+    id = copy_id_of(edit);
     current[l] = id;
     words_taken[l] = 0;
     if (!word.sof) fail($sformatf("port %0d lane %0d: frame does not start with sof", PORT, l));
@@ -326,7 +326,7 @@ module sched_link_model #(
           if (word.sof) begin
             tx_edit_t edit;
             edit = tx_edit_t'(word.side[$bits(tx_edit_t)-1:0]);
-            push_id[l] = int'(edit.rtag_seq);
+            push_id[l] = copy_id_of(edit);
             push_index[l] = 0;
             if (push_id[l] == trace_id)
               $display(

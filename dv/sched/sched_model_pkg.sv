@@ -328,6 +328,13 @@ package sched_model_pkg;
       bit config_change;
       advance(t_old);
       now_ns = t_new;
+      // A step back leaves closes and opens of the old time ahead of the
+      // new one. They are taken to the step, so that a copy started after
+      // it is never judged by a close that the step undid.
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (last_close[c] > t_new) last_close[c] = t_new;
+        if (last_open[c] > t_new) last_open[c] = t_new;
+      end
       if (!enabled) return;
       accept_time   = -NEVER;
       config_change = 1'b0;

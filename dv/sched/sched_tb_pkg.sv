@@ -83,6 +83,14 @@ package sched_tb_pkg;
   copy_info_t copies[int unsigned];
   int unsigned loop_returns[int unsigned];  // late returns away from steps and changes
   int unsigned next_copy_id = 1;
+
+  // A copy is named by the R-tag sequence number and the VID of its edits,
+  // which the egress side passes on unchanged under VLAN_KEEP.
+  localparam int unsigned COPY_ID_LIMIT = 1 << (16 + $bits(vid_t));
+
+  function automatic int unsigned copy_id_of(tx_edit_t edit);
+    return {edit.vid, edit.rtag_seq};
+  endfunction
   int unsigned order[MAX_LINE][NUM_CLASSES][$];  // enqueue order of copies not yet done
   int unsigned outstanding = 0;
   int unsigned head_copy[int unsigned];  // head cell to the copy that holds it
