@@ -53,8 +53,11 @@
     while (copies[id].state != COPY_DONE && master_ns < finish) @(posedge clk);
   endtask
 
-  // A list that starts 10 us from now, and the wait for it
+  // A list that starts 10 us from now, and the wait for it. The base is
+  // taken once a change still pending has ended, or it could lie before the
+  // request plus the setup margin and move the change a whole cycle on.
   task automatic start_list(int unsigned port, gate_config_t list);
+    while (gates[port].pending) @(posedge clk);
     list.base = master_ns + 10_000;
     program_list(port, list, 1'b1);
     while (gates[port].pending) @(posedge clk);
