@@ -230,7 +230,10 @@ The latest start also carries ``gen``, the change generation of the port
 (``gate_generation_o[p]``, see configuration change in the section on
 scheduled gates) in the same cycle as ``remain``. MAC tx holds the
 generation of its port too and finds late every copy whose ``gen`` is
-behind it, whatever ``valid`` says. The generation advances when the gate
+behind it, whatever ``valid`` says. The generation advances for an admin
+close of ``ADMIN_GATE_STATES`` or ``ENABLE``, 1,000 ns before the class
+closes, so a copy selected while the class was open comes back instead of
+starting after the close. It also advances when the gate
 engine accepts a change, 300 cycles after the request, so every copy
 selected before the acceptance that MAC tx has not started when the new
 generation reaches it comes back late, as at a step below, and is admitted
@@ -300,7 +303,22 @@ a copy of the queue is in flight and that value has another ``gen`` than
 the port's generation now, or is valid and of another epoch than now, or
 less than 16 ns after now, the class is not eligible.
 It becomes eligible again with the outcome of its copies in flight, so the
-next copy is selected with a latest start of its own.
+next copy is selected with a latest start of its own. The queue stays
+flagged until none of its copies is in flight, whatever the time does
+meanwhile.
+
+MAC tx compares the seconds of a latest start modulo 4, so a copy held more
+than 2 s past its latest start (by PAUSE refreshes, for example) would look
+early again. A copy in flight is stale when its queue is flagged for a passed
+latest start and its ``gen`` is still the port's generation. When the seconds
+of the master time change while a port has a stale copy, the scheduler asks
+the port's gate engine for a generation advance, which the engine takes as
+it takes an admin close (see the section on scheduled gates). MAC tx then
+finds every copy of the port in flight late by its generation, at any age.
+Copies of the port whose latest start still holds come back as well, which
+is needless but safe. The advance comes less than 1 s plus 700 cycles after
+the latest start passed, unless ``CONFIG_CHANGE`` requests keep coming less
+than 300 cycles apart.
 
 The value is in the read engine four cycles after the selection, before
 the second word can be read.

@@ -37,7 +37,10 @@ the origin, which matters after a step back.
 * While ``GATE_CONTROL.ENABLE`` is clear every gate is open, hold is low
   and no list runs. Clearing it drops the oper list and a pending change.
 * While it is set and no list has taken effect yet, the gates are
-  ``ADMIN_GATE_STATES``, read live.
+  ``ADMIN_GATE_STATES``. A class that a write opens is open from the cycle
+  after the write. A class that a write of ``ADMIN_GATE_STATES`` or the
+  setting of ``ENABLE`` closes stays open for a while, as admin closes
+  below describe.
 * An entry lasts at least 32 ns. The engine refuses a list that breaks this
   for an entry inside the cycle, counting the interval or, for the last
   entry inside the cycle, the time to the cycle end.
@@ -288,15 +291,55 @@ way at Tc.
 
 Each engine keeps a change generation of ``GATE_GEN_W`` (15) bits, which is
 0 after a core reset and wraps. It advances by one when the engine accepts a
-change and at no other time. A request that is refused, at once or at its
-acceptance, or that a step or the enable cancels before its acceptance,
-leaves it as it was. ``mtn_gates`` gives it as ``gate_generation_o[p]``, a
-register that shows the new value from the cycle 300 cycles after t0. A
-request is taken only when the preparation of the previous one has ended, so
-two acceptances lie at least 300 cycles (833 ns) apart, and the generation
-comes back to a value no sooner than 2^15 x 300 cycles (27 ms) after it left
+change, for an admin close (see admin closes), and when the scheduler asks
+for it for a copy held past its latest start (see latest start in the
+egress section). A request that is refused, at once or at its acceptance,
+or that a step or the enable cancels before its acceptance, leaves it as it
+was. ``mtn_gates`` gives it as ``gate_generation_o[p]``, a register that
+shows the new value of an acceptance from the cycle 300 cycles after t0. A
+request is taken only when the preparation of the previous one has ended,
+and the other advances keep 300 cycles from every advance and request, so
+two advances lie at least 298 cycles (828 ns) apart, and the generation
+comes back to a value no sooner than 2^15 x 298 cycles (27 ms) after it left
 it. The scheduler and MAC tx use it to find the copies selected before a
 change (see latest start in the egress section).
+
+Admin closes
+------------
+
+A write of ``ADMIN_GATE_STATES`` while no list runs, or a write that sets
+``GATE_CONTROL.ENABLE``, can close a class with copies of it already
+selected. Such copies carry no latest start (gates disabled) or the
+saturated bound, so the engine marks them with a generation advance of
+their own and closes the class only once the new generation has reached
+MAC tx.
+
+* In the cycle after such a write (the cycle after its ``ready``), every
+  class that it closes joins the waiting set of the port: each class that
+  was open in ``ADMIN_GATE_STATES`` and is closed in the new value, or for
+  ``ENABLE`` going from 0 to 1, each class closed in ``ADMIN_GATE_STATES``.
+  Waiting classes stay open.
+* The engine advances the generation for the waiting set in the first
+  cycle a in which the set is not empty, no class is closing, and neither a
+  generation advance nor a ``CONFIG_CHANGE`` request was taken in the 300
+  cycles before a. The waiting classes become the closing set in cycle
+  a + 1. The new generation shows from cycle a + 3.
+* The closing classes close in cycle a + 363, 360 cycles (1,000 ns) after
+  the new generation shows. From cycle a + 2 until then, ``remain`` of each
+  is bounded by the time to that cycle, counted at 711/256 ns a cycle and
+  rounded down.
+* A write that opens a waiting or closing class takes it out of its set.
+  Clearing ``ENABLE`` or a list taking effect empties both sets.
+
+A waiting class, and a closing class in cycle a + 1, reports ``remain`` as
+if no close were due. The copies selected then carry the old generation and
+come back late.
+
+The rule on requests keeps every advance at least 298 cycles from the
+acceptance of a change, since an acceptance comes 299 cycles after its
+request. A write that closes classes while a change is pending but no list
+runs is handled the same way, because the gates follow
+``ADMIN_GATE_STATES`` until Tc.
 
 Time steps
 ----------
@@ -591,6 +634,10 @@ acceptance time (1,000 ns) are ``MARGIN_NS`` and ``ACCEPT_NS`` of
    * - ``hold_advance_i``
      - in
      - ns, 32 bits, read live
+   * - ``admin_close_i``, ``admin_left_i``
+     - in
+     - classes of an admin close, and the ns from the output cycle to their
+       close, which bound ``remain_o`` of those classes
    * - ``change_i``
      - in
      - one-cycle pulse, ConfigChange
