@@ -118,6 +118,7 @@ module mtn_egress #(
   mtn_pkg::gate_status_t [N_LINE_PORTS-1:0] gate_status;
   mtn_pkg::gate_runs_t [N_LINE_PORTS-1:0] gate_runs;
   logic [N_LINE_PORTS-1:0] gate_enable;
+  logic [N_LINE_PORTS-1:0] gate_renew;
   mtn_pkg::tbl_req_t gates_tbl_req;
   mtn_pkg::tbl_rsp_t gates_tbl_rsp;
   logic gates_init_done;
@@ -161,6 +162,7 @@ module mtn_egress #(
         .gate_runs_o  (gate_runs),
         .gate_enable_o(gate_enable),
         .gate_generation_o(gate_generation_o),
+        .renew_i      (gate_renew),
         .irq_change_o (irq_gate_change_o)
     );
   end
@@ -304,7 +306,8 @@ module mtn_egress #(
       .latest_valid_o    (latest_valid),
       .latest_lane_o     (latest_lane),
       .latest_o          (latest),
-      .close_o           (close)
+      .close_o           (close),
+      .renew_o           (gate_renew)
   );
 
   // COPY TO THE LANE OR THE DISCARDS

@@ -33,6 +33,8 @@ module mtn_gate_list #(
     input  logic                     [        31:0]               admin_extension_i,
     input  logic                     [LENGTH_W-1:0]               admin_length_i,
     input  logic                     [        31:0]               hold_advance_i,
+    input  logic                     [ N_GATES-1:0]               admin_close_i,  // open until admin_left_i
+    input  logic                     [REMAIN_W-1:0]               admin_left_i,
     input  logic                                                  change_i,
     output logic                                                  change_error_o,
     output logic                                                  pending_o,
@@ -451,6 +453,8 @@ module mtn_gate_list #(
         .change_floor_i  (accept_floor_q),
         .accept_time_i   (accept_time_q),
         .hold_advance_i  (hold_advance_i),
+        .admin_close_i   (admin_close_i),
+        .admin_left_i    (admin_left_i),
         .remain_o        (remain_o),
         .hold_remain_o   (hold_remain_o),
         .hold_limited_o  (hold_limited_o)
@@ -467,7 +471,8 @@ module mtn_gate_list #(
 
     logic unused_terms;
     assign unused_terms = ^{first_gates_q, slot_open, head_start, restart, open_next, hold_next,
-        accept_floor_q, runs_grant, runs_slot_q, runs_pass_end, pass_inside};
+        accept_floor_q, runs_grant, runs_slot_q, runs_pass_end, pass_inside, admin_close_i,
+        admin_left_i};
   end
 
   // STEP PREPARATION

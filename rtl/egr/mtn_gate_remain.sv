@@ -49,6 +49,9 @@ module mtn_gate_remain #(
     input  mtn_gate_pkg::gate_time_t                               change_floor_i,
     input  mtn_gate_pkg::gate_time_t                               accept_time_i,
     input  logic                      [        31:0]               hold_advance_i,
+    // admin close, ns from the output cycle
+    input  logic                      [ N_GATES-1:0]               admin_close_i,
+    input  logic                      [REMAIN_W-1:0]               admin_left_i,
     output logic                      [ N_GATES-1:0][REMAIN_W-1:0] remain_o,
     output logic                      [REMAIN_W-1:0]               hold_remain_o,
     output logic                                                   hold_limited_o
@@ -320,6 +323,7 @@ module mtn_gate_remain #(
       for (int unsigned g = 0; g < N_GATES; g++) begin
         logic [REMAIN_W-1:0] left;
         left = none3_q[g] ? '1 : clamp(bound3_q[g], elapsed3_q);
+        if (admin_close_i[g] && (admin_left_i < left)) left = admin_left_i;
         if (!enable_i) begin
           remain_o[g] <= '1;
         end else if (!open_next_i[g] || blank || zero3_q) begin

@@ -7,7 +7,8 @@ module mtn_gates #(
     parameter  int unsigned DEPTH        = 256,
     localparam int unsigned NUM_CLASSES  = mtn_pkg::NUM_CLASSES,
     localparam int unsigned INDEX_W      = $clog2(DEPTH),
-    localparam int unsigned LENGTH_W     = $clog2(DEPTH + 1)
+    localparam int unsigned LENGTH_W     = $clog2(DEPTH + 1),
+  localparam int unsigned REMAIN_W     = mtn_pkg::GATE_REMAIN_W
 ) (
     input  logic                                     clk_i,
     // The assertion macros sample the reset in their disable condition.
@@ -27,6 +28,7 @@ module mtn_gates #(
     output mtn_pkg::gate_runs_t   [N_LINE_PORTS-1:0] gate_runs_o,
     output logic                  [N_LINE_PORTS-1:0] gate_enable_o,      // GATE_CONTROL.ENABLE
     output mtn_pkg::gate_gen_t    [N_LINE_PORTS-1:0] gate_generation_o,
+    input  logic                  [N_LINE_PORTS-1:0] renew_i,            // a copy in flight is stale
     output logic                                     irq_change_o
 );
 
@@ -35,6 +37,16 @@ module mtn_gates #(
   // Resolution of the gate timing in tenths of a nanosecond: one core
   // cycle, rounded up
   localparam logic [31:0] TICK_GRANULARITY = 32'd28;
+
+  // Admin closes: the generation advances at least QUIET_CYCLES after the
+  // last advance or change request, and the classes close CLOSE_CYCLES after
+  // the new generation shows. 711/256 ns is just below the nominal period.
+  localparam int unsigned QUIET_CYCLES = 300;
+  localparam int unsigned CLOSE_CYCLES = 360;
+  localparam int unsigned PERIOD_FP = 711;
+  localparam int unsigned QUIET_W = $clog2(QUIET_CYCLES + 1);
+  localparam int unsigned COUNT_W = $clog2(CLOSE_CYCLES + 3);
+  localparam int unsigned LEFT_FP_W = $clog2((CLOSE_CYCLES + 2) * PERIOD_FP);
 
   // REGISTER OFFSETS INSIDE A PORT'S 0x100 BYTES
   localparam logic [7:0] CONTROL_ADDR = 8'h00;
@@ -71,6 +83,16 @@ module mtn_gates #(
   logic       [N_LINE_PORTS-1:0][           31:0] hold_advance_q;
   logic       [N_LINE_PORTS-1:0][           31:0] change_errors_q;
   logic       [N_LINE_PORTS-1:0]                  change;
+
+  // ADMIN CLOSES
+  logic       [N_LINE_PORTS-1:0][NUM_CLASSES-1:0] waiting_q;  // closed, no advance yet
+  logic       [N_LINE_PORTS-1:0][NUM_CLASSES-1:0] closing_q;  // advanced, open until the count ends
+  logic       [N_LINE_PORTS-1:0][    COUNT_W-1:0] close_count_q;
+  logic       [N_LINE_PORTS-1:0][  LEFT_FP_W-1:0] close_left_q;  // ns to the close, 8 fraction bits
+  logic       [N_LINE_PORTS-1:0][    QUIET_W-1:0] quiet_q;
+  logic       [N_LINE_PORTS-1:0][            1:0] bump_q;
+  logic       [N_LINE_PORTS-1:0]                  renew_start;
+  logic       [N_LINE_PORTS-1:0]                  bumping;
 
   // ENGINE OUTPUTS
   logic       [N_LINE_PORTS-1:0]                  change_error;
@@ -145,13 +167,15 @@ module mtn_gates #(
         .now_margin_i     (now_margin),
         .now_accept_i     (now_accept),
         .enable_i         (enable_q[p]),
-        .admin_gates_i    (admin_gates_q[p]),
+        .admin_gates_i    (admin_gates_q[p] | waiting_q[p] | closing_q[p]),
         .admin_extra_i    (2'(mtn_pkg::GATE_OP_SET)),
         .admin_base_i     (admin_base_q[p]),
         .admin_cycle_i    (admin_cycle_q[p]),
         .admin_extension_i(admin_extension_q[p]),
         .admin_length_i   (admin_length_q[p]),
         .hold_advance_i   (hold_advance_q[p]),
+        .admin_close_i    (closing_q[p]),
+        .admin_left_i     (REMAIN_W'(close_left_q[p][LEFT_FP_W-1:8])),
         .change_i         (change[p]),
         .change_error_o   (change_error[p]),
         .pending_o        (pending[p]),
@@ -336,13 +360,81 @@ module mtn_gates #(
 
   // CHANGE GENERATIONS
   // Each accepted change marks the copies selected before it, which MAC tx
-  // then finds late.
+  // then finds late. An admin close and a stale copy get an advance of their
+  // own, which waits for a quiet time so that advances stay 298 cycles apart
+  // and the generation cannot wrap within the reach of a latest start.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       gate_generation_o <= '0;
     end else begin
       for (int p = 0; p < N_LINE_PORTS; p++) begin
-        if (accepted[p]) gate_generation_o[p] <= gate_generation_o[p] + 1'b1;
+        if (accepted[p] || bump_q[p][1]) gate_generation_o[p] <= gate_generation_o[p] + 1'b1;
+      end
+    end
+  end
+
+  // ADMIN GATE STATE CLOSES
+  // A class that a write of ADMIN_GATE_STATES or the enable closes while no
+  // list runs stays open until the generation has advanced and crossed to
+  // MAC tx, so that no copy selected while it was open starts after it.
+  for (genvar p = 0; p < N_LINE_PORTS; p++) begin : g_close
+    logic                   port_write;
+    logic [NUM_CLASSES-1:0] value;
+
+    assign port_write = write && writable && (reg_req_i.addr[11:8] == 4'(p));
+    assign value = reg_req_i.wdata[NUM_CLASSES-1:0];
+    assign bumping[p] = bump_q[p][1];
+    assign renew_start[p] = ((|waiting_q[p]) || renew_i[p]) && !(|closing_q[p]) &&
+        (quiet_q[p] == QUIET_W'(QUIET_CYCLES)) && !change[p];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        waiting_q[p]     <= '0;
+        closing_q[p]     <= '0;
+        close_count_q[p] <= '0;
+        close_left_q[p]  <= '0;
+        quiet_q[p]       <= QUIET_W'(QUIET_CYCLES);
+        bump_q[p]        <= '0;
+      end else begin
+        bump_q[p] <= {bump_q[p][0], renew_start[p]};
+
+        if (change[p] || accepted[p] || bump_q[p][1]) begin
+          quiet_q[p] <= '0;
+        end else if (quiet_q[p] != QUIET_W'(QUIET_CYCLES)) begin
+          quiet_q[p] <= quiet_q[p] + 1'b1;
+        end
+
+        // count down to the close
+        if (|closing_q[p]) begin
+          close_count_q[p] <= close_count_q[p] - 1'b1;
+          close_left_q[p]  <= close_left_q[p] - LEFT_FP_W'(PERIOD_FP);
+          if (close_count_q[p] == COUNT_W'(2)) closing_q[p] <= '0;
+        end
+        if (renew_start[p]) begin
+          closing_q[p]     <= waiting_q[p];
+          waiting_q[p]     <= '0;
+          close_count_q[p] <= COUNT_W'(CLOSE_CYCLES + 2);
+          close_left_q[p]  <= LEFT_FP_W'((CLOSE_CYCLES + 1) * PERIOD_FP);
+        end
+
+        // writes and the running list
+        if (!enable_q[p] || running[p]) begin
+          waiting_q[p] <= '0;
+          closing_q[p] <= '0;
+        end
+        if (port_write && (offset == CONTROL_ADDR)) begin
+          if (!reg_req_i.wdata[0]) begin
+            waiting_q[p] <= '0;
+            closing_q[p] <= '0;
+          end else if (!enable_q[p] && !running[p]) begin
+            waiting_q[p] <= ~admin_gates_q[p];
+          end
+        end
+        if (port_write && (offset == ADMIN_GATES_ADDR) && enable_q[p] && !running[p]) begin
+          waiting_q[p] <= ((renew_start[p] ? '0 : waiting_q[p]) & ~value) |
+              (admin_gates_q[p] & ~value);
+          closing_q[p] <= (renew_start[p] ? waiting_q[p] : closing_q[p]) & ~value;
+        end
       end
     end
   end
@@ -361,6 +453,8 @@ module mtn_gates #(
   `MTN_ASSERT(ReadyIsPulse, reg_rsp_o.ready |=> !reg_rsp_o.ready, clk_i, rst_ni)
   `MTN_ASSERT_HANDSHAKE(RequestHeld, reg_req_i.valid, reg_rsp_o.ready, reg_req_i, clk_i, rst_ni)
   `MTN_COVER(GenerationAdvanced, |accepted, clk_i, rst_ni)
+  `MTN_COVER(AdminCloseAdvanced, |renew_start, clk_i, rst_ni)
+  `MTN_ASSERT_NEVER(AdvanceAtAcceptance, |(accepted & bumping), clk_i, rst_ni)
   `MTN_ASSERT(OneTableDone, $onehot0(table_done), clk_i, rst_ni)
   `MTN_ASSERT_NEVER(TableOverlap, tbl_req_i.valid && request_valid_q, clk_i, rst_ni)
 

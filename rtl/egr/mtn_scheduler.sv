@@ -80,7 +80,8 @@ module mtn_scheduler #(
     output logic latest_valid_o,
     output mtn_pkg::lane_t latest_lane_o,
     output mtn_pkg::latest_start_t latest_o,
-    output mtn_pkg::latest_start_t close_o  // close of the copy's gate, for the overrun count
+    output mtn_pkg::latest_start_t close_o,  // close of the copy's gate, for the overrun count
+    output logic [N_LINE_PORTS-1:0] renew_o  // a copy in flight is past its latest start
 );
 
   localparam int unsigned HOST_LANE = 2 * N_LINE_PORTS;
@@ -557,6 +558,7 @@ module mtn_scheduler #(
       .sel_chain_i   (inflight_q[last_queue_q] > INFLIGHT_W'(1)),
       .inflight_i    (inflight_any),
       .passed_o      (passed),
+      .renew_o       (renew_o),
       .latest_valid_o(latest_valid_o),
       .latest_lane_o (latest_lane_o),
       .latest_o      (latest_o),

@@ -32,6 +32,7 @@ module mtn_scheduler_latest #(
     input  logic                                         sel_chain_i,  // an earlier copy is in flight
     input  logic                  [NUM_LINE_QUEUES-1:0]  inflight_i,  // copies of the queue in flight
     output logic                  [NUM_LINE_QUEUES-1:0]  passed_o,  // latest start in flight has passed
+    output logic                  [   N_LINE_PORTS-1:0]  renew_o,  // a stale copy needs a new generation
     output logic                                         latest_valid_o,
     output mtn_pkg::lane_t                               latest_lane_o,
     output mtn_pkg::latest_start_t                       latest_o,
@@ -244,19 +245,53 @@ module mtn_scheduler_latest #(
     end
   end
 
+  // The flag holds until the queue has no copy in flight, because the
+  // seconds compare modulo 4 would take a latest start more than 2 s past
+  // for one ahead.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       passed_o <= '0;
     end else begin
       for (int q = 0; q < NUM_LINE_QUEUES; q++) begin
-        passed_o[q] <= inflight_i[q] &&
-            ((last_latest_q[q].gen != gate_generation_i[q >> mtn_pkg::CLASS_W]) ||
-             last_latest_q[q].valid &&
-             ((last_latest_q[q].epoch != now_i.epoch) ||
-              !after(last_latest_q[q].sec, last_latest_q[q].ns, soon_sec, soon_ns)));
+        passed_o[q] <= inflight_i[q] && (passed_o[q] ||
+            (last_latest_q[q].gen != gate_generation_i[q >> mtn_pkg::CLASS_W]) ||
+            last_latest_q[q].valid &&
+            ((last_latest_q[q].epoch != now_i.epoch) ||
+             !after(last_latest_q[q].sec, last_latest_q[q].ns, soon_sec, soon_ns)));
       end
     end
   end
+
+  // STALE COPIES
+  // MAC tx compares the seconds of a latest start modulo 4 as well. A copy
+  // held past its latest start across a second boundary, for instance by
+  // PAUSE, gets a new gate generation, which MAC tx finds late at any age.
+  logic [N_LINE_PORTS-1:0] stale;
+  logic [N_LINE_PORTS-1:0] armed_q;
+  logic                    second_q;
+
+  always_comb begin
+    stale = '0;
+    for (int q = 0; q < NUM_LINE_QUEUES; q++) begin
+      if (passed_o[q] && (last_latest_q[q].gen == gate_generation_i[q>>mtn_pkg::CLASS_W]))
+        stale[q>>mtn_pkg::CLASS_W] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      second_q <= 1'b0;
+      armed_q  <= '0;
+    end else begin
+      second_q <= now_i.sec[0];
+      for (int p = 0; p < N_LINE_PORTS; p++) begin
+        if (!stale[p]) armed_q[p] <= 1'b0;
+        else if (now_i.sec[0] != second_q) armed_q[p] <= 1'b1;
+      end
+    end
+  end
+
+  assign renew_o = armed_q & stale;
 
   // CHECKS
   `MTN_ASSERT_NEVER(LatestOfHostLane, sel_valid_i && (32'(sel_lane_i) >= 2 * N_LINE_PORTS), clk_i,
