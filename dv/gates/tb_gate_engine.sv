@@ -169,6 +169,7 @@ module tb_gate_engine;
     reg_req <= '{valid: 1'b1, write: 1'b1, addr: 16'(port * 'h100 + offset), wdata: data,
                  wstrb: 4'hf};
     do @(posedge clk); while (!reg_rsp.ready);
+    last_write_ns = now_ns;
     reg_req <= '0;
     if (reg_rsp.error != expect_error) begin
       errors++;
@@ -214,6 +215,17 @@ module tb_gate_engine;
   gate_gen_t expected_generation[N];  // accepted changes since reset, wrapping
   bit enabled[N];
   logic [7:0] admin_states[N];
+  // Admin closes: classes closed by a write while no list runs wait for an
+  // advance of their own, then close 363 cycles after it.
+  logic [7:0] admin_waiting[N];
+  logic [7:0] admin_closing[N];
+  longint admin_advance_ns[N];
+  longint admin_close_ns[N];
+  longint admin_quiet_ns[N];  // no advance before this
+  longint admin_started_ns[N];  // cycle of the last advance
+  int unsigned admin_advances = 0;
+  int unsigned admin_remain_checks = 0;
+  longint last_write_ns;  // time of the cycle in which the last register write was taken
   longint hold_advance[N];
   longint l_origin[N][MAX_LISTS];
   longint l_accept[N][MAX_LISTS];  // old cycles from here may be extended to the change
@@ -323,7 +335,8 @@ module tb_gate_engine;
     int entry;
     if (!enabled[p]) return 8'hff;
     id = list_at(p, t);
-    if (id < 0) return admin_states[p];
+    if (id < 0)
+      return admin_states[p] | admin_waiting[p] | ((t < admin_close_ns[p]) ? admin_closing[p] : '0);
     position(p, id, t, start, entry, cycle_end);
     return l_gates[p][id][entry];
   endfunction
@@ -361,7 +374,14 @@ module tb_gate_engine;
     int entry;
     longint event_time;
     id = list_at(p, t);
-    if (id < 0) return (pending[p] >= 0) ? l_origin[p][pending[p]] : INF;
+    if (id < 0) begin
+      event_time = (pending[p] >= 0) ? l_origin[p][pending[p]] : INF;
+      // remain counts the close from the second cycle after the advance
+      if (admin_closing[p] != '0 && admin_close_ns[p] > t && admin_close_ns[p] < event_time &&
+          t >= admin_started_ns[p] + core_cycles(2) - 1)
+        event_time = admin_close_ns[p];
+      return event_time;
+    end
     position(p, id, t, start, entry, cycle_end);
     event_time = cycle_end;
     if (entry + 1 < l_inside[p][id] && start + l_offset[p][id][entry+1] < cycle_end) begin
@@ -469,6 +489,58 @@ module tb_gate_engine;
       if (level_at(p, at)) return at - t;
     end
     return INF;
+  endfunction
+
+  // ADMIN CLOSE MODEL
+  function automatic longint core_cycles(int count);
+    return longint'(real'(count) * 1000.0 / 360.0 + 0.5);
+  endfunction
+
+  function automatic void admin_reset(int p);
+    admin_waiting[p] = '0;
+    admin_closing[p] = '0;
+    admin_advance_ns[p] = INF;
+    admin_close_ns[p] = INF;
+    admin_quiet_ns[p] = 0;
+    admin_started_ns[p] = 0;
+  endfunction
+
+  // A write taken at t closes the classes in closed
+  function automatic void admin_closes(int p, logic [7:0] closed, logic [7:0] value, longint t);
+    if (t >= admin_close_ns[p]) admin_closing[p] = '0;
+    admin_closing[p] &= ~value;
+    if (admin_waiting[p] == '0 && closed != '0) begin
+      admin_advance_ns[p] = t;
+      if (admin_quiet_ns[p] > t) admin_advance_ns[p] = admin_quiet_ns[p];
+      if (admin_closing[p] != '0 && admin_close_ns[p] - core_cycles(1) > admin_advance_ns[p])
+        admin_advance_ns[p] = admin_close_ns[p] - core_cycles(1);
+    end
+    admin_waiting[p] = (admin_waiting[p] & ~value) | closed;
+  endfunction
+
+  // A change request taken at t, and its acceptance 299 cycles on
+  function automatic void admin_request(int p, longint t, bit accepted);
+    longint quiet_end;
+    quiet_end = t + core_cycles(accepted ? 600 : 301);
+    if (quiet_end > admin_quiet_ns[p]) admin_quiet_ns[p] = quiet_end;
+    if (admin_waiting[p] != '0 && admin_advance_ns[p] >= t &&
+        admin_advance_ns[p] < admin_quiet_ns[p])
+      admin_advance_ns[p] = admin_quiet_ns[p];
+  endfunction
+
+  // The advance for the waiting classes, when its time has come
+  function automatic void admin_step(int p);
+    if (admin_closing[p] != '0 && now_ns >= admin_close_ns[p]) admin_closing[p] = '0;
+    if (admin_waiting[p] != '0 && admin_closing[p] == '0 && now_ns >= admin_advance_ns[p]) begin
+      admin_closing[p] = admin_waiting[p];
+      admin_waiting[p] = '0;
+      admin_close_ns[p] = admin_advance_ns[p] + core_cycles(363);
+      admin_started_ns[p] = admin_advance_ns[p];
+      admin_quiet_ns[p] = admin_advance_ns[p] + core_cycles(303);
+      admin_advance_ns[p] = INF;
+      expected_generation[p]++;
+      admin_advances++;
+    end
   endfunction
 
   // CHECKER
@@ -581,6 +653,24 @@ module tb_gate_engine;
           pending[p] = -1;
           quiet[p] = 0;
           switched_now = 1'b1;
+          admin_reset(p);
+        end
+        admin_step(p);
+        // a closing class counts down to its close
+        if (enabled[p] && effective[p] < 0 && admin_closing[p] != '0 &&
+            now_ns < admin_close_ns[p] - 6 && now_ns > admin_close_ns[p] - core_cycles(358)) begin
+          for (int g = 0; g < 8; g++) begin
+            longint left;
+            if (!admin_closing[p][g] || !status[p].open[g]) continue;
+            left = admin_close_ns[p] - now_ns;
+            admin_remain_checks++;
+            if (longint'(status[p].remain[g]) > left + 1 || longint'(status[p].remain[g]) + 5 < left)
+            begin
+              errors++;
+              if (errors < 60) $error("port %0d gate %0d at %0d ns: remain %0d, admin close in %0d",
+                                      p, g, now_ns, status[p].remain[g], left);
+            end
+          end
         end
         want = gates_at(p, now_ns);
         checks++;
@@ -738,6 +828,7 @@ module tb_gate_engine;
     end
     predicted = !expect_refusal && (expected_low == expected_high);
     reg_write(p, CONFIG_CHANGE, 1);
+    admin_request(p, last_write_ns, !expect_refusal);
     // remain counts the request from the fourth cycle after the write's ready
     repeat (3) @(posedge clk);
     if (predicted) begin
@@ -813,13 +904,24 @@ module tb_gate_engine;
   endtask
 
   task automatic set_enable(int p, bit on);
+    bit was;
+    was = enabled[p];
     reg_write(p, CONTROL, 32'(on));
+    if (on && !was) admin_closes(p, ~admin_states[p], admin_states[p], last_write_ns);
+    if (!on) admin_reset(p);
     enabled[p] = on;
     if (!on) begin
       pending[p] = -1;
       effective[p] = -1;
     end
     quiet[p] = 0;
+  endtask
+
+  task automatic set_admin_states(int p, logic [7:0] value);
+    reg_write(p, ADMIN_GATES, 32'(value));
+    if (enabled[p] && effective[p] < 0)
+      admin_closes(p, admin_states[p] & ~value, value, last_write_ns);
+    admin_states[p] = value;
   endtask
 
   task automatic random_list(int p, int length, longint shortest, longint longest,
@@ -834,14 +936,60 @@ module tb_gate_engine;
   endtask
 
   // SCENARIOS
+  // Admin closes on port 1 with no list running: the enable, a second close
+  // while the first counts down, and a close just after a change request,
+  // which waits for the acceptance and 300 cycles more.
+  task automatic admin_close_case();
+    logic [31:0] data;
+    longint base;
+    set_admin_states(1, 8'h3c);
+    set_enable(1, 1);
+    wait_ns(200);
+    set_admin_states(1, 8'h0c);
+    wait_ns(3_000);
+    if (generation[1] != expected_generation[1] || admin_advances != 2) begin
+      errors++;
+      $error("port 1: generation %0d after two admin closes, expected %0d (%0d advances)",
+             generation[1], expected_generation[1], admin_advances);
+    end
+    write_entry(1, 0, 8'hff, 2'd0, 500);
+    write_entry(1, 1, 8'h0f, 2'd0, 500);
+    base = now_ns + 20_000;
+    program_admin(1, base, 1000, 0, 2);
+    config_change(1, base, 1000, 0, 2);
+    // the gates follow the admin states until the change time
+    set_admin_states(1, 8'h04);
+    wait_ns(150);
+    if (admin_waiting[1] != 8'h08 || generation[1] != expected_generation[1]) begin
+      errors++;
+      $error("port 1: generation %0d (expected %0d), waiting %02h, just after the acceptance",
+             generation[1], expected_generation[1], admin_waiting[1]);
+    end
+    wait_ns(2_500);
+    if (generation[1] != expected_generation[1] || admin_advances != 3) begin
+      errors++;
+      $error("port 1: generation %0d after a close behind a request, expected %0d",
+             generation[1], expected_generation[1]);
+    end
+    wait_ns(20_000);
+    reg_read(1, OPER_CYCLE, data);
+    if (data != 1000) begin
+      errors++;
+      $error("port 1: oper cycle %0d after the admin closes", data);
+    end
+    if (admin_remain_checks < 500) begin
+      errors++;
+      $error("only %0d remain checks of closing classes", admin_remain_checks);
+    end
+  endtask
+
   task automatic directed_lists();
     tbl_rsp_t rsp;
     logic [31:0] data;
 
     // a short list with a base ahead, on port 0
     set_enable(0, 1);
-    reg_write(0, ADMIN_GATES, 32'h0f);
-    admin_states[0] = 8'h0f;
+    set_admin_states(0, 8'h0f);
     reg_write(0, HOLD_ADVANCE, 120);
     hold_advance[0] = 120;
     write_entry(0, 0, 8'h81, 2'd0, 300);
@@ -875,8 +1023,7 @@ module tb_gate_engine;
 
     // a list longer than its cycle and a base in the past, on port 1
     set_enable(1, 1);
-    admin_states[1] = 8'hff;
-    reg_write(1, ADMIN_GATES, 32'hff);
+    set_admin_states(1, 8'hff);
     for (int i = 0; i < 6; i++) write_entry(1, i, 8'(1 << i), 2'd0, 1500);
     program_admin(1, 123, 7000, 0, 6);
     config_change(1, 123, 7000, 0, 6);
@@ -1013,6 +1160,7 @@ module tb_gate_engine;
       pending[p] = -1;
       enabled[p] = 0;
       admin_states[p] = 8'hff;
+      admin_reset(p);
       hold_advance[p] = 0;
       quiet[p] = 0;
       for (int i = 0; i < DEPTH; i++) begin
@@ -1216,6 +1364,7 @@ module tb_gate_engine;
       pending[p] = -1;
       enabled[p] = 0;
       admin_states[p] = 8'hff;
+      admin_reset(p);
       hold_advance[p] = 0;
       quiet[p] = 0;
       changing[p] = 0;
@@ -1236,6 +1385,8 @@ module tb_gate_engine;
     check_on = 1'b1;
 
     access_checks();
+    admin_close_case();
+    $display("%0t: admin closes done, %0d errors", $time, errors);
     directed_lists();
     $display("%0t: directed lists done, %0d errors", $time, errors);
     directed_steps();

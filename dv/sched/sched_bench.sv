@@ -264,6 +264,11 @@ module sched_bench #(
       cache_dirty[p] = 1'b0;
     end
     limit = close_cache[p][c];
+    // an admin close counts from the second cycle after its advance
+    if (gates[p].enabled && !gates[p].running && gates[p].admin_closing[c] &&
+        master_ns >= gates[p].admin_started_ns + gates[p].core_cycles(2) - 1 &&
+        gates[p].admin_close_ns < limit)
+      limit = gates[p].admin_close_ns;
     if (step_pending && step_at < limit) limit = step_at;
     return (limit == NEVER) ? NEVER : limit - master_ns;
   endfunction

@@ -154,6 +154,14 @@ package sched_model_pkg;
     gate_change_t log[$];
     gate_change_t hold_log[$];  // every change of the hold level
     bit logging = 1'b1;
+    // Admin closes: classes closed by a write while no list runs stay open
+    // until the engine's own generation advance and 363 cycles after it.
+    logic [NUM_CLASSES-1:0] admin_waiting = '0;
+    logic [NUM_CLASSES-1:0] admin_closing = '0;
+    longint admin_advance_ns = NEVER;  // cycle of the advance for the waiting classes
+    longint admin_close_ns = NEVER;
+    longint admin_quiet_ns = -NEVER;  // no advance before this, after requests and advances
+    longint admin_started_ns = -NEVER;  // cycle of the last admin advance
 
     function new();
       foreach (last_close[c]) begin
@@ -228,7 +236,59 @@ package sched_model_pkg;
       offsets[i+1] = offsets[i] + longint'(oper.entries[i].interval);
       pending = 1'b0;
       running = 1'b1;
+      admin_drop();
       changes++;
+    endfunction
+
+    function longint core_cycles(int unsigned count);
+      return longint'(real'(count) * 1000.0 / 360.0 + 0.5);
+    endfunction
+
+    function logic [NUM_CLASSES-1:0] admin_shown();
+      return admin.gate_states | admin_waiting | admin_closing;
+    endfunction
+
+    function longint next_admin_event();
+      longint at;
+      at = NEVER;
+      if (admin_waiting != '0 && admin_closing == '0) at = admin_advance_ns;
+      if (admin_closing != '0 && admin_close_ns < at) at = admin_close_ns;
+      return at;
+    endfunction
+
+    function void process_admin_event(longint at);
+      if (admin_closing != '0 && at >= admin_close_ns) begin
+        admin_closing = '0;
+        admin_close_ns = NEVER;
+        if (enabled && !running) set_gates(admin_shown(), at);
+      end else begin
+        admin_closing = admin_waiting;
+        admin_waiting = '0;
+        admin_close_ns = at + core_cycles(363);
+        admin_started_ns = at;
+        if (at + core_cycles(303) > admin_quiet_ns) admin_quiet_ns = at + core_cycles(303);
+        admin_advance_ns = NEVER;
+      end
+    endfunction
+
+    // Classes that a write closes wait for the advance
+    function void admin_closes(logic [NUM_CLASSES-1:0] closed, logic [NUM_CLASSES-1:0] value,
+                               longint t);
+      admin_closing &= ~value;
+      if (admin_waiting == '0 && closed != '0) begin
+        admin_advance_ns = t;
+        if (admin_quiet_ns > admin_advance_ns) admin_advance_ns = admin_quiet_ns;
+        if (admin_closing != '0 && admin_close_ns - core_cycles(1) > admin_advance_ns)
+          admin_advance_ns = admin_close_ns - core_cycles(1);
+      end
+      admin_waiting = (admin_waiting & ~value) | closed;
+    endfunction
+
+    function void admin_drop();
+      admin_waiting = '0;
+      admin_closing = '0;
+      admin_advance_ns = NEVER;
+      admin_close_ns = NEVER;
     endfunction
 
     function longint next_event();
@@ -260,9 +320,15 @@ package sched_model_pkg;
     function void advance(longint t);
       forever begin
         longint at;
+        longint admin_at;
         at = next_event();
-        if (at > t) break;
-        process_event(at);
+        admin_at = (enabled && !running) ? next_admin_event() : NEVER;
+        if (at > t && admin_at > t) break;
+        if (admin_at < at) begin
+          process_admin_event(admin_at);
+        end else begin
+          process_event(at);
+        end
       end
       if (t > now_ns) now_ns = t;
     endfunction
@@ -274,11 +340,14 @@ package sched_model_pkg;
       if (on && !enabled) begin
         enabled = 1'b1;
         running = 1'b0;
-        set_gates(admin.gate_states, t);
+        admin_drop();
+        admin_closes(~admin.gate_states, admin.gate_states, t);
+        set_gates(admin_shown(), t);
       end else if (!on && enabled) begin
         enabled = 1'b0;
         running = 1'b0;
         pending = 1'b0;
+        admin_drop();
         set_hold(1'b0, t);
         set_gates('1, t);
       end
@@ -287,14 +356,23 @@ package sched_model_pkg;
     // ADMIN_GATE_STATES, shown while no list has taken effect
     function void set_admin_gates(logic [NUM_CLASSES-1:0] value, longint t);
       advance(t);
+      if (enabled && !running) admin_closes(admin.gate_states & ~value, value, t);
       admin.gate_states = value;
-      if (enabled && !running) set_gates(value, t);
+      if (enabled && !running) set_gates(admin_shown(), t);
     endfunction
 
     // CONFIG_CHANGE taken at time t. Returns 0 when the change is refused.
     function bit request_change(longint t);
+      bit refused;
       advance(t);
-      if (!enabled || pending || !list_valid(admin)) begin
+      refused = !enabled || pending || !list_valid(admin);
+      // The request and, 299 cycles on, its acceptance keep admin advances
+      // 300 cycles away.
+      if (t + core_cycles(301) > admin_quiet_ns) admin_quiet_ns = t + core_cycles(301);
+      if (!refused && t + core_cycles(600) > admin_quiet_ns) admin_quiet_ns = t + core_cycles(600);
+      if (admin_waiting != '0 && admin_advance_ns >= t && admin_advance_ns < admin_quiet_ns)
+        admin_advance_ns = admin_quiet_ns;
+      if (refused) begin
         errors++;
         return 1'b0;
       end
@@ -352,6 +430,9 @@ package sched_model_pkg;
       gate_model ahead;
       entries_ahead = 0;
       if (!gates[c]) return t;
+      // remain counts an admin close from the second cycle after its advance
+      if (enabled && !running && admin_closing[c] && t >= admin_started_ns + core_cycles(2) - 1)
+        return (admin_close_ns > t + horizon) ? NEVER : admin_close_ns;
       ahead = copy();
       forever begin
         longint at;

@@ -619,6 +619,51 @@
     case_end("order across an acceptance");
   endtask
 
+  // ADMIN CLOSE OF A HELD COPY
+  // Port 0 runs no list, so its gates follow ADMIN_GATE_STATES. A class 2
+  // copy is selected with the saturated bound while a pause holds the MAC,
+  // and a write of ADMIN_GATE_STATES then closes class 2. The copy must come
+  // back late instead of starting once the pause ends, and go when the class
+  // opens again.
+  task automatic case_admin_close();
+    int unsigned id;
+    longint taken;
+    longint closed_at;
+    logic [31:0] generation;
+    case_begin("admin close of a held copy");
+    set_lanes(0, 8'h00);
+    gate_write(0, 8'h00, 32'h0, taken);
+    gates[0].enable(1'b0, taken);
+    gate_write(0, 8'h04, 32'hff, taken);
+    gates[0].set_admin_gates(8'hff, taken);
+    gate_write(0, 8'h00, 32'h1, taken);
+    gates[0].enable(1'b1, taken);
+    wait_ns(2_000);
+    pause_until[0] = master_ns + 20_000;
+    id = offer(0, 2, 1000);
+    wait_lane(id, 5_000);
+    check_saturated(id);
+    wait_ns(2_000);
+    generation = 32'(gate_generation[0]);
+    gate_write(0, 8'h04, 32'hfb, taken);
+    gates[0].set_admin_gates(8'hfb, taken);
+    closed_at = taken;
+    wait_until(pause_until[0] + 10_000);
+    if (32'(gate_generation[0]) == generation)
+      fail($sformatf("port 0: no generation advance for the admin close at %0d", closed_at));
+    if (copies[id].state == COPY_DONE)
+      fail($sformatf("copy %0d of class 2 sent after its class closed at %0d", id, closed_at));
+    else if (copies[id].late_returns == 0)
+      fail($sformatf("copy %0d, selected before the admin close, was not returned late", id));
+    gate_write(0, 8'h04, 32'hff, taken);
+    gates[0].set_admin_gates(8'hff, taken);
+    wait_done(id, 50_000);
+    if (copies[id].state != COPY_DONE)
+      fail($sformatf("copy %0d not sent once class 2 opened again", id));
+    quiet_ports();
+    case_end("admin close of a held copy");
+  endtask
+
   task automatic rule_cases();
     quiet_ports();
     case_saturated();
@@ -628,5 +673,6 @@
     case_returned_per_class();
     case_overrun();
     case_acceptance_order();
+    case_admin_close();
     foreach (case_results[i]) $display("%s: case %s", NAME, case_results[i]);
   endtask
