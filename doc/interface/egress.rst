@@ -398,6 +398,17 @@ in which its flag is current, in which no lane selects and the drop path
 has room. Among several such heads, the one of the lowest port and class
 goes first. The drop never waits for a window, a change or a step.
 
+The drop is decided when the copy is taken, which is when it leaves its
+queue. A copy is taken only while fewer than two earlier copies wait in the
+drop path for ``sev_ready_i`` (a copy reaches it two cycles after its
+taking), and a copy taken is dropped whatever the gates do later.
+Until it is taken, the rule is judged again in every cycle with the run
+figures of that cycle. A head copy that meets the rule while the drop path
+is full is therefore kept when ``windows_known`` falls first, as it does
+from the second cycle after a change request. It is judged again once the
+figures include the table of the new list: it is dropped then if it fits
+neither list, and otherwise waits for its window.
+
 A dropped copy is taken from its queue, or from the front of its class's
 returned copies when it came back late. It gives one ``STAT_EGRESS_DROP``
 event with reason ``DROP_TOO_LONG`` and one release, and counts in
