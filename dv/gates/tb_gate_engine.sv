@@ -127,6 +127,13 @@ module tb_gate_engine;
     now_frac <= frac[31:0];
     if (step_pending && next_ns >= step_at) begin
       next_ns = next_ns + step_offset;
+      // the engine counts admin closes in cycles, which the step leaves
+      for (int p = 0; p < N; p++) begin
+        if (admin_advance_ns[p] != INF) admin_advance_ns[p] += step_offset;
+        if (admin_close_ns[p] != INF) admin_close_ns[p] += step_offset;
+        admin_quiet_ns[p] += step_offset;
+        admin_started_ns[p] += step_offset;
+      end
       epoch <= epoch + 1'b1;
       step_pending <= 1'b0;
       steps_taken <= steps_taken + 1;
@@ -942,12 +949,16 @@ module tb_gate_engine;
   task automatic admin_close_case();
     logic [31:0] data;
     longint base;
+    int unsigned advances_before;
+    set_enable(1, 0);
+    wait_ns(1_000);
+    advances_before = admin_advances;
     set_admin_states(1, 8'h3c);
     set_enable(1, 1);
     wait_ns(200);
     set_admin_states(1, 8'h0c);
     wait_ns(3_000);
-    if (generation[1] != expected_generation[1] || admin_advances != 2) begin
+    if (generation[1] != expected_generation[1] || admin_advances != advances_before + 2) begin
       errors++;
       $error("port 1: generation %0d after two admin closes, expected %0d (%0d advances)",
              generation[1], expected_generation[1], admin_advances);
@@ -966,7 +977,7 @@ module tb_gate_engine;
              generation[1], expected_generation[1], admin_waiting[1]);
     end
     wait_ns(2_500);
-    if (generation[1] != expected_generation[1] || admin_advances != 3) begin
+    if (generation[1] != expected_generation[1] || admin_advances != advances_before + 3) begin
       errors++;
       $error("port 1: generation %0d after a close behind a request, expected %0d",
              generation[1], expected_generation[1]);
@@ -1385,8 +1396,6 @@ module tb_gate_engine;
     check_on = 1'b1;
 
     access_checks();
-    admin_close_case();
-    $display("%0t: admin closes done, %0d errors", $time, errors);
     directed_lists();
     $display("%0t: directed lists done, %0d errors", $time, errors);
     directed_steps();
@@ -1402,6 +1411,8 @@ module tb_gate_engine;
     reset_mid_run();
     $display("%0t: reset done, %0d errors", $time, errors);
     random_run(30);
+    admin_close_case();
+    $display("%0t: admin closes done, %0d errors", $time, errors);
 
     check_on = 1'b0;
     repeat (4) @(posedge clk);

@@ -22,6 +22,7 @@ module sched_bench #(
   localparam int unsigned SCENARIO_WINDOWS = 6;
   localparam int unsigned SCENARIO_CHANGE = 7;
   localparam int unsigned SCENARIO_CLOSING = 8;
+  localparam int unsigned SCENARIO_HELD_DROP = 9;
   localparam int unsigned N_LANES = 2 * N_LINE + 1;
   localparam int unsigned N_QENTRIES = 1024;
   localparam int unsigned N_CELLS = 4096;
@@ -200,7 +201,7 @@ module sched_bench #(
       .host_ready_i     (1'b1),
       .sev_valid_o      (sev_valid),
       .sev_o            (sev),
-      .sev_ready_i      (1'b1),
+      .sev_ready_i      (sev_ready),
       .tsev_valid_o     (tsev_valid),
       .tsev_o           (tsev),
       .tbl_req_i        (tbl_req),
@@ -579,7 +580,7 @@ module sched_bench #(
       // time of the next cycle
       sum = {1'b0, frac} + {1'b0, INCR_FRAC};
       frac = sum[31:0];
-      next_ns = master_ns + 2 + longint'(sum[32]);
+      next_ns = master_ns + 2 + longint'(sum[32]) + time_boost_ns;
       if (step_pending && next_ns >= step_at) begin
         longint stepped;
         stepped = next_ns + step_offset;
@@ -745,8 +746,13 @@ module sched_bench #(
   end
 
   // STATISTICS EVENTS
+  bit sev_ready = 1'b1;  // the statistics input takes events
+  longint sev_held_cycle = -1;  // last cycle in which it did not
+
+  always @(posedge clk) if (!sev_ready) sev_held_cycle = cycle;
+
   always @(posedge clk) begin
-    if (rst_n && sev_valid) begin
+    if (rst_n && sev_valid && sev_ready) begin
       int unsigned id;
       id = sev.ingress_ts.ns;
       if (id == trace_id)
@@ -1392,6 +1398,7 @@ module sched_bench #(
       SCENARIO_WINDOWS: windows_run();
       SCENARIO_CHANGE: change_run();
       SCENARIO_CLOSING: closing_run();
+      SCENARIO_HELD_DROP: held_drop_run();
       default: fail("unknown scenario");
     endcase
 

@@ -128,6 +128,8 @@
     since = head_since[p][c];
     if (windows_changed[p] > since) since = windows_changed[p];
     if (step_cycle > since) since = step_cycle;
+    // a drop waits for the statistics input
+    if (sev_held_cycle > since) since = sev_held_cycle;
     if (step_window) return;
     heads_checked++;
 

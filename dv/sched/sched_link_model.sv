@@ -85,6 +85,15 @@ module sched_link_model #(
     return (behind != '0) && !behind[GATE_GEN_W-1];
   endfunction
 
+  // MAC tx compares the seconds of a latest start modulo 4, a difference of
+  // 1 or 2 meaning after
+  function automatic bit after_latest(latest_start_t latest, longint t);
+    logic [1:0] seconds;
+    seconds = 2'(t / NS_PER_S) - latest.sec;
+    if (seconds == 2'd0) return longint'(t % NS_PER_S) > longint'(latest.ns);
+    return seconds != 2'd3;
+  endfunction
+
   function automatic bit visible_head(int l);
     return fifo[l].size() != 0 && fifo[l][0].visible <= cycle;
   endfunction
@@ -137,7 +146,7 @@ module sched_link_model #(
     // times before the first data byte.
     sfd_ns = master_ns + longint'(real'(PREAMBLE) * byte_ns[PORT]);
     late = generation_behind(copies[id].latest.gen, generation) || (copies[id].latest.valid &&
-        ((copies[id].latest.epoch != epoch) || (master_ns > copies[id].latest_ns)));
+        ((copies[id].latest.epoch != epoch) || after_latest(copies[id].latest, master_ns)));
     // A forced late copy stands for a MAC that found its time past the
     // latest start. Later copies of the class selected before the scheduler
     // took the return (their words may reach the lane up to a path bound

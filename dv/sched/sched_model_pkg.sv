@@ -406,6 +406,11 @@ package sched_model_pkg;
       bit config_change;
       advance(t_old);
       now_ns = t_new;
+      // The engine counts the admin closes in cycles, which a step leaves.
+      if (admin_advance_ns != NEVER) admin_advance_ns += t_new - t_old;
+      if (admin_close_ns != NEVER) admin_close_ns += t_new - t_old;
+      if (admin_quiet_ns != -NEVER) admin_quiet_ns += t_new - t_old;
+      if (admin_started_ns != -NEVER) admin_started_ns += t_new - t_old;
       // A step back leaves closes and opens of the old time ahead of the
       // new one. They are taken to the step, so that a copy started after
       // it is never judged by a close that the step undid.

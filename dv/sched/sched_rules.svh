@@ -664,6 +664,134 @@
     case_end("admin close of a held copy");
   endtask
 
+  // COPY HELD PAST ITS LATEST START ACROSS SECONDS
+  // Class 2 is open for the first 30 ms of a 4.03 s cycle, so a copy of it
+  // carries the saturated bound. A pause holds it until the seconds of the
+  // time are 3 ahead of those of its latest start, where the compare modulo 4
+  // of MAC tx takes the latest start for one ahead. The time runs 50 us a
+  // cycle meanwhile, with the gate checks off. The copy must come back late
+  // by its generation and start only in the next window of class 2.
+  task automatic case_stale_copy();
+    gate_config_t list;
+    int unsigned id;
+    longint window_start;
+    longint resume;
+    logic [31:0] generation;
+    case_begin("copy held past its latest start across seconds");
+    // The other ports run no list, since no list engine keeps up with
+    // short entries at that rate.
+    for (int p = 1; p < N_LINE; p++) begin
+      longint taken;
+      gate_write(p, 8'h00, 32'h0, taken);
+      gates[p].enable(1'b0, taken);
+    end
+    set_lanes(0, 8'h00);
+    list = empty_list(0);
+    add_entry(list, 8'hff, 30_000_000);
+    add_entry(list, 8'hfb, 4_000_000_000);
+    close_cycle(list);
+    start_list(0, list);
+    window_start = gates[0].cycle_start;
+    wait_ns(20_000);
+    pause_until[0] = NEVER;
+    id = offer(0, 2, 1000);
+    wait_lane(id, 5_000);
+    check_saturated(id);
+    generation = 32'(gate_generation[0]);
+    resume = (copies[id].latest_ns / NS_PER_S + 3) * NS_PER_S + NS_PER_S / 2;
+    checks_on = 1'b0;
+    time_boost_ns = 50_000;
+    wait_until(resume - 1_000_000);
+    time_boost_ns = 0;
+    if (32'(gate_generation[0]) == generation)
+      fail($sformatf("port 0: no generation advance for copy %0d, %0d ns past its latest start", id,
+                     master_ns - copies[id].latest_ns));
+    time_boost_ns = 50_000;
+    wait_until(resume);
+    time_boost_ns = 0;
+    pause_until[0] = master_ns;
+    wait_ns(20_000);
+    if (copies[id].state == COPY_DONE)
+      fail($sformatf("copy %0d of class 2 sent at %0d with its class closed", id,
+                     copies[id].start_ns));
+    else if (copies[id].late_returns == 0)
+      fail($sformatf("copy %0d held past its latest start was not returned late", id));
+    time_boost_ns = 50_000;
+    wait_until(window_start + list.cycle - 1_000_000);
+    time_boost_ns = 0;
+    wait_until(window_start + list.cycle + 1_000_000);
+    if (copies[id].state != COPY_DONE) fail($sformatf("copy %0d not sent in the next window", id));
+    else if (copies[id].start_ns < window_start + list.cycle)
+      fail($sformatf("copy %0d started at %0d, before the next window", id, copies[id].start_ns));
+    checks_on = 1'b1;
+    quiet_ports();
+    case_end("copy held past its latest start across seconds");
+  endtask
+
+  // TOO LONG WITH THE STATISTICS INPUT HELD
+  // Class 2 is open 4 us a cycle, too short for a 1518-byte copy at 1 Gb/s.
+  // With the statistics input not ready, two such copies are taken into the
+  // drop path and a third waits at its head. A change to a list that opens
+  // class 2 for 30 us is then requested, and the input is ready again once
+  // windows_known has fallen. The two copies taken are dropped, and the
+  // third must stay and be sent in the new list's window.
+  task automatic case_too_long_held();
+    gate_config_t list;
+    gate_config_t next;
+    int unsigned ids[3];
+    longint change_at;
+    longint written;
+    case_begin("too-long copies with the statistics input held");
+    set_lanes(0, 8'h00);
+    list = empty_list(0);
+    add_entry(list, 8'h04, 4_000);
+    add_entry(list, 8'h00, 20_000);
+    close_cycle(list);
+    start_list(0, list);
+    wait_ns(3_000);
+    sev_ready <= 1'b0;
+    for (int k = 0; k < 3; k++) begin
+      ids[k] = offer(0, 2, 1518);
+      wait_ns(500);
+    end
+    next = empty_list(0);
+    add_entry(next, 8'h04, 30_000);
+    add_entry(next, 8'h00, 10_000);
+    close_cycle(next);
+    next.base = master_ns + 30_000;
+    written = change_write_cycle[0];
+    fork
+      program_list(0, next, 1'b1);
+      begin
+        while (change_write_cycle[0] == written) @(posedge clk);
+        repeat (40) @(posedge clk);
+        sev_ready <= 1'b1;
+      end
+    join
+    change_at = gates[0].change_time;
+    wait_until(change_at + 40_000);
+    for (int k = 0; k < 2; k++) begin
+      if (copies[ids[k]].dropped_cycle < 0)
+        fail($sformatf("copy %0d, taken for the drop before the request, not dropped", ids[k]));
+    end
+    if (copies[ids[2]].dropped_cycle >= 0)
+      fail($sformatf("copy %0d dropped although it was not taken before the request", ids[2]));
+    else if (copies[ids[2]].state != COPY_DONE)
+      fail($sformatf("copy %0d not sent in the new list's window", ids[2]));
+    else if (copies[ids[2]].start_ns < change_at)
+      fail($sformatf("copy %0d started at %0d, before the change at %0d", ids[2],
+                     copies[ids[2]].start_ns, change_at));
+    sev_ready <= 1'b1;
+    quiet_ports();
+    case_end("too-long copies with the statistics input held");
+  endtask
+
+  task automatic held_drop_run();
+    quiet_ports();
+    case_too_long_held();
+    foreach (case_results[i]) $display("%s: case %s", NAME, case_results[i]);
+  endtask
+
   task automatic rule_cases();
     quiet_ports();
     case_saturated();
@@ -674,5 +802,6 @@
     case_overrun();
     case_acceptance_order();
     case_admin_close();
+    case_stale_copy();
     foreach (case_results[i]) $display("%s: case %s", NAME, case_results[i]);
   endtask

@@ -24,6 +24,7 @@ package sched_tb_pkg;
   longint cycle = 0;
   bit step_window = 1'b0;  // a step is pending or was applied lately
   longint last_step_ns = -NEVER;  // master time just after the last step
+  longint time_boost_ns = 0;  // added to the master time in every cycle, with no step
 
   // GATES
   gate_model gates[MAX_LINE];

@@ -17,3 +17,5 @@ DUT_tb_sched_windows := mtn_egress
 DUT_tb_sched_change := mtn_egress
 SEEDS_tb_sched_closing := 1 2 3
 DUT_tb_sched_closing := mtn_egress
+SEEDS_tb_sched_held_drop := 1
+DUT_tb_sched_held_drop := mtn_egress
