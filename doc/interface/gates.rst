@@ -38,7 +38,7 @@ the origin, which matters after a step back.
   and no list runs. Clearing it drops the oper list and a pending change.
 * While it is set and no list has taken effect yet, the gates are
   ``ADMIN_GATE_STATES``. A class that a write opens is open from the cycle
-  after the write. A class that a write of ``ADMIN_GATE_STATES`` or the
+  after the write is taken. A class that a write of ``ADMIN_GATE_STATES`` or the
   setting of ``ENABLE`` closes stays open for a while, as admin closes
   below describe.
 * An entry lasts at least 32 ns. The engine refuses a list that breaks this
@@ -314,8 +314,8 @@ saturated bound, so the engine marks them with a generation advance of
 their own and closes the class only once the new generation has reached
 MAC tx.
 
-* In the cycle after such a write (the cycle after its ``ready``), every
-  class that it closes joins the waiting set of the port: each class that
+* From the cycle after such a write is taken (the cycle of its ``ready``),
+  every class that it closes is in the waiting set of the port: each class that
   was open in ``ADMIN_GATE_STATES`` and is closed in the new value, or for
   ``ENABLE`` going from 0 to 1, each class closed in ``ADMIN_GATE_STATES``.
   Waiting classes stay open.
