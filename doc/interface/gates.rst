@@ -37,10 +37,10 @@ the origin, which matters after a step back.
 * While ``GATE_CONTROL.ENABLE`` is clear every gate is open, hold is low
   and no list runs. Clearing it drops the oper list and a pending change.
 * While it is set and no list has taken effect yet, the gates are
-  ``ADMIN_GATE_STATES``. A class that a write opens is open from the cycle
-  after the write is taken. A class that a write of ``ADMIN_GATE_STATES`` or the
-  setting of ``ENABLE`` closes stays open for a while, as admin closes
-  below describe.
+  ``ADMIN_GATE_STATES``. A class that a write opens is open from the
+  second cycle after the write is taken. A class that a write of
+  ``ADMIN_GATE_STATES`` or the setting of ``ENABLE`` closes stays open for
+  a while, as admin closes below describe.
 * An entry lasts at least 32 ns. The engine refuses a list that breaks this
   for an entry inside the cycle, counting the interval or, for the last
   entry inside the cycle, the time to the cycle end.
