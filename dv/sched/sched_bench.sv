@@ -508,6 +508,9 @@ module sched_bench #(
     hold = level_of(p, t);
     for (int i = 0; i < levels[p].size(); i++) begin
       if (levels[p][i].at > t + hold_advance[p]) break;
+      // a level that the model sets and clears at one time, as an old
+      // entry at the change time, never holds
+      if (i + 1 < levels[p].size() && levels[p][i+1].at == levels[p][i].at) continue;
       if (levels[p][i].at > t && levels[p][i].level) hold = 1'b1;
     end
     return hold;
