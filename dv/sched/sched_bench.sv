@@ -22,6 +22,7 @@ module sched_bench #(
   localparam int unsigned SCENARIO_WINDOWS = 6;
   localparam int unsigned SCENARIO_CHANGE = 7;
   localparam int unsigned SCENARIO_CLOSING = 8;
+  localparam int unsigned SCENARIO_HELD_DROP = 9;
   localparam int unsigned N_LANES = 2 * N_LINE + 1;
   localparam int unsigned N_QENTRIES = 1024;
   localparam int unsigned N_CELLS = 4096;
@@ -200,7 +201,7 @@ module sched_bench #(
       .host_ready_i     (1'b1),
       .sev_valid_o      (sev_valid),
       .sev_o            (sev),
-      .sev_ready_i      (1'b1),
+      .sev_ready_i      (sev_ready),
       .tsev_valid_o     (tsev_valid),
       .tsev_o           (tsev),
       .tbl_req_i        (tbl_req),
@@ -264,6 +265,11 @@ module sched_bench #(
       cache_dirty[p] = 1'b0;
     end
     limit = close_cache[p][c];
+    // an admin close counts from the second cycle after its advance
+    if (gates[p].enabled && !gates[p].running && gates[p].admin_closing[c] &&
+        master_ns >= gates[p].admin_started_ns + gates[p].core_cycles(2) - 1 &&
+        gates[p].admin_close_ns < limit)
+      limit = gates[p].admin_close_ns;
     if (step_pending && step_at < limit) limit = step_at;
     return (limit == NEVER) ? NEVER : limit - master_ns;
   endfunction
@@ -502,6 +508,9 @@ module sched_bench #(
     hold = level_of(p, t);
     for (int i = 0; i < levels[p].size(); i++) begin
       if (levels[p][i].at > t + hold_advance[p]) break;
+      // a level that the model sets and clears at one time, as an old
+      // entry at the change time, never holds
+      if (i + 1 < levels[p].size() && levels[p][i+1].at == levels[p][i].at) continue;
       if (levels[p][i].at > t && levels[p][i].level) hold = 1'b1;
     end
     return hold;
@@ -574,7 +583,7 @@ module sched_bench #(
       // time of the next cycle
       sum = {1'b0, frac} + {1'b0, INCR_FRAC};
       frac = sum[31:0];
-      next_ns = master_ns + 2 + longint'(sum[32]);
+      next_ns = master_ns + 2 + longint'(sum[32]) + time_boost_ns;
       if (step_pending && next_ns >= step_at) begin
         longint stepped;
         stepped = next_ns + step_offset;
@@ -660,7 +669,7 @@ module sched_bench #(
     copy_t copy;
     enqueue_t e;
     count = (length + 63) / 64;
-    if (free_cells.size() < count || next_copy_id >= 65536) return 0;
+    if (free_cells.size() < count || next_copy_id >= COPY_ID_LIMIT) return 0;
     id = next_copy_id++;
     for (int i = 0; i < count; i++) begin
       int unsigned cell_index;
@@ -676,6 +685,7 @@ module sched_bench #(
     copy.head = cell_t'(head);
     copy.edit.length = len_t'(length);
     copy.edit.rtag_seq = 16'(id);
+    copy.edit.vid = vid_t'(id >> 16);
     copy.edit.vlan_op = VLAN_KEEP;
     copy.wire_length = len_t'(length);
     copy.ingress_ts.ns = 30'(id);
@@ -739,8 +749,13 @@ module sched_bench #(
   end
 
   // STATISTICS EVENTS
+  bit sev_ready = 1'b1;  // the statistics input takes events
+  longint sev_held_cycle = -1;  // last cycle in which it did not
+
+  always @(posedge clk) if (!sev_ready) sev_held_cycle = cycle;
+
   always @(posedge clk) begin
-    if (rst_n && sev_valid) begin
+    if (rst_n && sev_valid && sev_ready) begin
       int unsigned id;
       id = sev.ingress_ts.ns;
       if (id == trace_id)
@@ -1386,6 +1401,7 @@ module sched_bench #(
       SCENARIO_WINDOWS: windows_run();
       SCENARIO_CHANGE: change_run();
       SCENARIO_CLOSING: closing_run();
+      SCENARIO_HELD_DROP: held_drop_run();
       default: fail("unknown scenario");
     endcase
 

@@ -85,6 +85,15 @@ module sched_link_model #(
     return (behind != '0) && !behind[GATE_GEN_W-1];
   endfunction
 
+  // MAC tx compares the seconds of a latest start modulo 4, a difference of
+  // 1 or 2 meaning after
+  function automatic bit after_latest(latest_start_t latest, longint t);
+    logic [1:0] seconds;
+    seconds = 2'(t / NS_PER_S) - latest.sec;
+    if (seconds == 2'd0) return longint'(t % NS_PER_S) > longint'(latest.ns);
+    return seconds != 2'd3;
+  endfunction
+
   function automatic bit visible_head(int l);
     return fifo[l].size() != 0 && fifo[l][0].visible <= cycle;
   endfunction
@@ -123,7 +132,7 @@ module sched_link_model #(
     bit chained;
     word = fifo[l][0].word;
     edit = tx_edit_t'(word.side[$bits(tx_edit_t)-1:0]);
-    id = int'(edit.rtag_seq);
+    id = copy_id_of(edit);
     current[l] = id;
     words_taken[l] = 0;
     if (!word.sof) fail($sformatf("port %0d lane %0d: frame does not start with sof", PORT, l));
@@ -137,7 +146,7 @@ module sched_link_model #(
     // times before the first data byte.
     sfd_ns = master_ns + longint'(real'(PREAMBLE) * byte_ns[PORT]);
     late = generation_behind(copies[id].latest.gen, generation) || (copies[id].latest.valid &&
-        ((copies[id].latest.epoch != epoch) || (master_ns > copies[id].latest_ns)));
+        ((copies[id].latest.epoch != epoch) || after_latest(copies[id].latest, master_ns)));
     // A forced late copy stands for a MAC that found its time past the
     // latest start. Later copies of the class selected before the scheduler
     // took the return (their words may reach the lane up to a path bound
@@ -326,7 +335,7 @@ module sched_link_model #(
           if (word.sof) begin
             tx_edit_t edit;
             edit = tx_edit_t'(word.side[$bits(tx_edit_t)-1:0]);
-            push_id[l] = int'(edit.rtag_seq);
+            push_id[l] = copy_id_of(edit);
             push_index[l] = 0;
             if (push_id[l] == trace_id)
               $display(

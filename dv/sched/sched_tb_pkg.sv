@@ -24,6 +24,7 @@ package sched_tb_pkg;
   longint cycle = 0;
   bit step_window = 1'b0;  // a step is pending or was applied lately
   longint last_step_ns = -NEVER;  // master time just after the last step
+  longint time_boost_ns = 0;  // added to the master time in every cycle, with no step
 
   // GATES
   gate_model gates[MAX_LINE];
@@ -83,6 +84,14 @@ package sched_tb_pkg;
   copy_info_t copies[int unsigned];
   int unsigned loop_returns[int unsigned];  // late returns away from steps and changes
   int unsigned next_copy_id = 1;
+
+  // A copy is named by the R-tag sequence number and the VID of its edits,
+  // which the egress side passes on unchanged under VLAN_KEEP.
+  localparam int unsigned COPY_ID_LIMIT = 1 << (16 + $bits(vid_t));
+
+  function automatic int unsigned copy_id_of(tx_edit_t edit);
+    return {edit.vid, edit.rtag_seq};
+  endfunction
   int unsigned order[MAX_LINE][NUM_CLASSES][$];  // enqueue order of copies not yet done
   int unsigned outstanding = 0;
   int unsigned head_copy[int unsigned];  // head cell to the copy that holds it
