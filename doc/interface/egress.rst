@@ -118,8 +118,9 @@ eligible:
   together are fewer than 8, a returned copy on its way again counting
   once (see tx records).
 
-One copy is selected per cycle. Lanes are served round robin, express
-lanes before preemptable lanes and the host lane last. The copy is active
+One copy is selected per cycle. Lanes are served in four groups, round
+robin within each: the express lanes of 10 Gb/s ports, the express lanes of
+1 Gb/s ports, the preemptable lanes, and the host lane last. The copy is active
 on its lane in the cycle after the selection. A head copy that is too long
 for its gate is dropped in a cycle in which no lane selects (see copies too
 long for their window).
@@ -473,11 +474,20 @@ Among the lanes that may request, the read engine serves these groups in
 order, round robin within each group:
 
 1. the lane in a start burst,
-2. 10 Gb/s ports: urgent lanes and express lanes starting a copy,
-3. 1 Gb/s ports: urgent lanes and express lanes starting a copy,
-4. other line lanes (preemptable lanes starting a copy, and lanes whose copy
-   has started and that are not urgent),
-5. the host lane.
+2. 10 Gb/s ports: express lanes starting a copy,
+3. 10 Gb/s ports: urgent lanes,
+4. 1 Gb/s ports: urgent lanes and express lanes starting a copy,
+5. other line lanes (preemptable lanes starting a copy, express lanes
+   starting a copy while their pending FIFO holds a copy, and lanes whose
+   copy has started and that are not urgent),
+6. the host lane.
+
+An express lane starts a copy in group 2 or 4 only while its pending FIFO
+(see tx records) is empty, which means that every earlier copy of the lane
+has returned its tx record. A lane that carries a stream of best-effort
+copies, as the express lane of a port left on the reset lane map does,
+therefore gets that rank once per copy sent and starts its other copies in
+group 5.
 
 Every slot in which some lane may request carries a request. Within a group,
 the slot goes to the first lane that may request after the lane that the
@@ -485,10 +495,11 @@ group served last, in lane order and wrapping at the end. The later cells of
 a start burst are served in group 1 and leave the turn of the other groups
 where it was.
 
-Urgent lanes and express starts of one speed share a round robin, so that
-each of them waits for every other lane of its speed at most once. A 10
-Gb/s port has two lanes, so a lane of group 2 has at most three others ahead
-of it.
+On 1 Gb/s ports the urgent lanes and the express starts share one round
+robin, so that each waits for every other 1 Gb/s lane at most once. Ranking
+1 Gb/s express starts above 1 Gb/s urgent lanes would shorten the start
+wait but could hold the third cell of a 1 Gb/s start burst beyond the two
+cells already in its FIFO.
 
 A preemptable lane does not request the first cell of a copy while the
 express lane of its port holds a copy whose first word has not yet reached
@@ -504,25 +515,29 @@ words on a 10 Gb/s port and 12 words on a 1 Gb/s port.
 
 A copy on a line lane starts with a burst. Its first two cells (one if the
 copy has one cell) are read in consecutive slots, and no other copy of a line
-lane starts during the burst. This is the start threshold: the MAC sees the copy's first
-word only 4 cycles before the second cell follows, and at most 7 slots
-(77.8 ns) pass before the third cell is requested, while two cells take at
-least 96 ns to send at 10 Gb/s.
+lane starts during the burst. This is the start threshold: the MAC sees the
+copy's first word only 4 cycles before the second cell follows, and at most
+9 slots (100 ns) pass before the third cell is requested, while the preamble
+and two cells take at least 102.4 ns to send at 10 Gb/s. The third cell of
+a 10 Gb/s copy waits after its burst slot for the start and burst slots of
+both 10 Gb/s express lanes and the three other 10 Gb/s lanes once.
 
 Bounds
 ^^^^^^
 
 The bounds below hold with the store's link latency above, with every lane
-of the switch loaded and no egress oversubscribed. An express lane carries
-one copy of its own at a time (a cyclic stream per port). A slot is 4 cycles
-(11.1 ns). A stored cell of 64 bytes takes at least 4.3 slots to send at 10
-Gb/s and 43 slots at 1 Gb/s (60 bytes, after a tag strip), so two sending
-10 Gb/s ports take at most 46.5% of the slots and all ten ports 65.1%.
+of the switch loaded and no egress oversubscribed. Express lanes carry
+cyclic streams, and a lane that carries more gets its start rank once per
+copy sent (see read priority). A slot is 4 cycles (11.1 ns). A stored cell
+of 64 bytes takes at least 4.3 slots to send at 10 Gb/s and 43 slots at 1
+Gb/s (60 bytes, after a tag strip), so two sending 10 Gb/s ports take at
+most 46.5% of the slots and all ten ports 65.1%.
 
-A lane of group 2 or 3 waits from the cycle in which it may request. Ahead
-of it are the slot in progress, the second cell of a burst that the slot in
-progress started, and each other lane of its group once, with the second
-cell of its burst where that lane starts a copy.
+A lane waits from the cycle in which it may request. Ahead of it are the
+slot in progress, the second cell of a burst that the slot in progress
+started, the lanes of the groups above it, and each other lane of its own
+group once, with the second cell of its burst where that lane starts a
+copy.
 
 .. list-table::
    :header-rows: 1
@@ -531,71 +546,104 @@ cell of its burst where that lane starts a copy.
      - Worst wait to its request
      - Words sent in that time, at most
      - Low-water mark
-   * - 10 Gb/s, urgent or starting an express copy
-     - 6 slots (the slot in progress and its burst slot, three other 10
-       Gb/s lanes, one of them with a burst slot), 66.7 ns
-     - 6 words, plus 2 for the read latency and the crossing
+   * - 10 Gb/s, starting an express copy
+     - 4 slots (the slot in progress and its burst slot, the start and
+       burst slots of the other 10 Gb/s express lane), 44.4 ns
+     - none (no copy of the lane on the wire)
      - 16 words
-   * - 1 Gb/s, urgent or starting an express copy
+   * - 10 Gb/s, urgent
+     - 9 slots (the slot in progress and its burst slot, the start and
+       burst slots of both 10 Gb/s express lanes, the three other 10 Gb/s
+       lanes), 100 ns
+     - 8 words, plus 2 for the read latency and the crossing
+     - 16 words
+   * - 1 Gb/s, starting an express copy
      - 64 slots, 711 ns (see below)
-     - 6 words
+     - none (no copy of the lane on the wire)
+     - 12 words
+   * - 1 Gb/s, urgent
+     - 66 slots, 733 ns (see below)
+     - 6 words, plus 2 for the read latency and the crossing
      - 12 words
 
-Group 2 takes slots from a 1 Gb/s lane in two ways. Each 10 Gb/s express
-lane starts at most one copy, which costs its start, its burst slot and two
-urgent slots before its level reaches the mark, and each 10 Gb/s
-preemptable lane has at most one urgent slot pending. Beyond these 10
-slots, group 2 takes at most the 46.5% of the slots that two sending 10
-Gb/s ports need. A 1 Gb/s lane also waits for the slot in progress and its
-burst slot, the 15 other 1 Gb/s lanes once each and the burst slots of the
-7 other 1 Gb/s express lanes. That is 34 slots on the 53.5% of the slots
-that group 2 leaves, 64 slots in all.
+A 10 Gb/s express lane starts at its rank at most once every 10 slots,
+because the tx record of its copy returns only after the read latency, the
+crossing and the MAC start (55.9 ns) and at least 72 bytes on the wire
+(57.6 ns). Each start ranks once within the waits of the 10 Gb/s rows.
 
-An urgent 10 Gb/s lane that has been served gets its next cell within 4
-slots, apart from the start and burst slots of the express copies of the two
-10 Gb/s ports, which come once per copy and cost at most 2 more slots. It
-sends a cell in no less than 17 cycles, so its level falls by at most 2
-words while it is urgent and then no further. The level of a started copy
-therefore stays above zero until its last cell has been read, and express
-lanes that start new copies cannot hold back a preemptable copy already on
-the wire. The start threshold holds for the same reason: the second cell of
-a burst follows the first in the next slot, and a 1 Gb/s lane sends its
-first cell in 576 ns with its preamble.
+Groups 2 and 3 take slots from a 1 Gb/s lane in two ways. A 10 Gb/s
+express lane starts only with an empty FIFO, and each start costs its start,
+its burst slot and two urgent slots before the level reaches the mark. Each
+10 Gb/s preemptable lane has at most one urgent slot pending. Beyond these
+10 slots, groups 2 and 3 take at most the 46.5% of the slots that two
+sending 10 Gb/s ports need, since every later start of an express lane
+follows the wire. A 1 Gb/s lane also waits for the slot in progress and its
+burst slot and the 15 other 1 Gb/s lanes once each. An express start also
+waits for the burst slots of the 7 other 1 Gb/s express lanes (34 slots on
+the 53.5% of the slots that groups 2 and 3 leave, 64 slots in all), and an
+urgent lane for those of up to 8 (35 slots, 66 in all).
+
+Over any 10 slots the two 10 Gb/s express lanes take at most 4 slots and a
+1 Gb/s burst slot at most 1, which leaves 5 for the urgent 10 Gb/s lanes,
+more than the 4.7 cells that two 10 Gb/s ports can send in that time. An
+urgent 10 Gb/s lane sends at most 8 words while it waits, so its level
+stays above zero until its last cell has been read, and express lanes that
+start new copies cannot hold back a preemptable copy already on the wire. A
+1 Gb/s lane sends its first cell in 576 ns with its preamble, and the two
+cells of its burst in 1,088 ns, which covers the 733 ns of its urgent wait.
 
 Path bound from selection to the wire
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 Admission adds the worst time from the selection of a copy to the start of
 its preamble on an empty line, which ``PATH`` holds per port and lane. Its
-reset values come from the bounds below.
-
-* Selection to the first possible request: 3 cycles, plus up to 4 to the
-  next slot (19.4 ns).
-* Slots taken by others before the first cell: for an express lane, the
-  wait of its group in the table above, 66.7 ns at 10 Gb/s and 711 ns at 1
-  Gb/s. For a preemptable lane, the 10 express lanes may first fill their
-  FIFOs (8 cells each), and then one slot in progress, one burst slot, the
-  first cell and burst of each of the 9 other preemptable lanes and 2
-  urgent slots queued at the start, 102 in all. Urgent service of lanes
-  that send meanwhile takes at most 65.1% of the slots, so this wait
-  stretches to 293 slots (3,256 ns).
-* Read latency and FIFO write: 4 cycles (11.1 ns).
-* Clock crossing and MAC start: 7 line cycles (44.8 ns at 10 Gb/s, 56 ns at
-  1 Gb/s), of which the crossing takes up to 3, the tag editor 3 and the
-  framer 1.
+reset values are the sums below, rounded up to the next ns.
 
 .. list-table::
    :header-rows: 1
 
-   * - Lane
+   * - Term
      - 10 Gb/s
      - 1 Gb/s
+   * - selection to the first possible request, 3 cycles and up to 4 to
+       the next slot
+     - 19.4 ns
+     - 19.4 ns
+   * - slots taken by others before the first cell, express lane (the
+       start row of the table above)
+     - 44.4 ns
+     - 711.1 ns
+   * - slots taken by others before the first cell, preemptable lane (293
+       slots, see below)
+     - 3,255.6 ns
+     - 3,255.6 ns
+   * - read latency and FIFO write, 4 cycles
+     - 11.1 ns
+     - 11.1 ns
+   * - core-side tx FIFO, T_f, 6 cycles reserved
+     - 16.7 ns
+     - 16.7 ns
+   * - clock crossing and MAC start, 7 line cycles (the crossing up to 3,
+       the tag editor 3, the framer 1)
+     - 44.8 ns
+     - 56 ns
    * - express, D_e
-     - 145 ns
-     - 800 ns
+     - 137 ns
+     - 815 ns
    * - preemptable, D_p
-     - 3,340 ns
-     - 3,350 ns
+     - 3,348 ns
+     - 3,359 ns
+
+T_f is the time a word spends in the core-side part of the lane FIFO
+between its write and its read toward the crossing. We reserve 6 cycles for
+it, and the term must be set to that FIFO's own latency when it is built.
+
+Before a preemptable lane reads its first cell, the 10 express lanes may
+fill their FIFOs (8 cells each). Then come one slot in progress, one burst
+slot, the first cell and burst of each of the 9 other preemptable lanes and
+2 urgent slots queued at the start, 102 slots in all. Urgent service of
+lanes that send meanwhile takes at most 65.1% of the slots, so this wait
+stretches to 293 slots.
 
 A copy that is slower than the bound is still never sent after its close,
 because MAC tx checks its latest start.
@@ -607,7 +655,8 @@ The latency targets count from the last ingress byte of an express frame to
 its egress SFD, with its gate open and only preemptable traffic competing on
 its egress port. The terms below are the bounds of each stage with every
 lane of the switch loaded, as above, and addFragSize 0 at the egress port.
-Each term is specified in the section named.
+The frame has at most two copies (a replicated stream), and every other
+express frame at most 10. Each term is specified in the section named.
 
 .. list-table::
    :header-rows: 1
@@ -620,9 +669,10 @@ Each term is specified in the section named.
      - 53.1 ns
      - 64.3 ns
      - MAC, crossing wrappers
-   * - write slot of the last cell
-     - 33.3 ns
-     - 222 ns
+   * - write slots of the frame's last cells, two-cell frames included (5
+       slots at 10 Gb/s, 34 at 1 Gb/s)
+     - 55.6 ns
+     - 377.8 ns
      - store, write side
    * - decision after the last write (one-cell frames), 8 cycles
      - 22.2 ns
@@ -632,17 +682,23 @@ Each term is specified in the section named.
      - 44.4 ns
      - 44.4 ns
      - store, commit
-   * - copies of one express frame being enqueued, and its own, 12 cycles
-     - 33.3 ns
-     - 33.3 ns
+   * - copies enqueued ahead of the frame's own, and its own two (14 cycles
+       at 10 Gb/s, 94 at 1 Gb/s)
+     - 38.9 ns
+     - 261.1 ns
      - store, commit
    * - queue head to selection, 10 cycles
      - 27.8 ns
      - 27.8 ns
      - admission
-   * - selection to the preamble, D_e
-     - 145 ns
-     - 800 ns
+   * - selection behind the other express lanes (1 cycle at 10 Gb/s, 11
+       at 1 Gb/s)
+     - 2.8 ns
+     - 30.6 ns
+     - selection
+   * - selection to the preamble, D_e (T_f included)
+     - 137 ns
+     - 815 ns
      - path bound
    * - preemptable tail that cannot be fragmented, H at k = 0 (147 bytes)
      - 117.6 ns
@@ -653,18 +709,24 @@ Each term is specified in the section named.
      - 56 ns
      - MAC
    * - sum
-     - 480 ns
-     - 2,446 ns
+     - 502.6 ns
+     - 2,875.2 ns
      -
    * - target
      - 500 ns
      - 2,000 ns
      -
 
-At 10 Gb/s the sum leaves 20 ns below the target. At 1 Gb/s the bounds
-leave no room: the preemptable tail alone takes 59% of the target, and the
-read wait of a 1 Gb/s express start behind every 10 Gb/s lane and every
-other 1 Gb/s lane takes 711 ns. The measured figures are in the test plan.
+Neither target is met by the bounds. At 10 Gb/s the sum is 2.6 ns over the
+target with the 16.7 ns reserved for T_f, and 14.1 ns under it without.
+At 1 Gb/s the bounds exceed the target by 875 ns. The preemptable tail
+alone takes 59% of the target, and the waits that scale with the number of
+1 Gb/s express lanes (write slots, enqueue and read start) add 1,350 ns.
+Arbitration cannot remove these, because each of them is the volume of
+cells or copies that the other lanes can offer at the same time. Closing
+the 1 Gb/s budget needs the preemptable tail to overlap the path, for
+example by requesting the cut when the express copy is selected rather
+than when it reaches the MAC. The measured figures are in the test plan.
 
 Words and releases
 ------------------

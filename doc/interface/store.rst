@@ -171,7 +171,17 @@ asking and gets a cell at most every 4.6 slots from its MAC, so it never
 holds more than one cell waiting, and the two take at most 2 slots plus 43%
 of the slots that follow. With the slot in progress, the 7 other 1 Gb/s
 express lanes and its own slot, a 1 Gb/s express lane waits at most 20
-slots (222 ns). The tests below show no loss at full line rate on every port with
+slots (222 ns).
+
+A frame of two cells (65 to 128 bytes) completes both cells within a few
+ns, and its last cell asks again only after the slot of its first. When
+the other express lanes of its speed end two-cell frames at the same time,
+the last cell waits for the second cell of each of them as well. Counted
+from the frame's last byte, a 10 Gb/s express lane then waits at most 5
+slots (55.6 ns), and a 1 Gb/s express lane 34 slots (378 ns): the slot in
+progress, two cells of each of the 7 other 1 Gb/s express lanes, its own
+two and 2 slots of the 10 Gb/s express lanes, 19 slots on the 56.5% of the
+slots that the 10 Gb/s express lanes leave. The tests below show no loss at full line rate on every port with
 64-byte, 65-byte and 1,518-byte frames, with each frame on a randomly chosen
 lane of its port.
 
@@ -271,32 +281,41 @@ Commit
 
 Commit takes a frame when the frame's last word is in the buffer and its
 decision has arrived. It takes one frame every two cycles at most. The
-express lanes are served first, round robin among them. The preemptable
-lanes and the host lane share a second round robin. Within a lane frames
-commit in arrival order.
+express lanes of 10 Gb/s ports are served first, then the express lanes of
+1 Gb/s ports, each group round robin. The preemptable lanes and the host
+lane share a third round robin. Within a lane frames commit in arrival
+order.
 
-A frame goes through fixed-latency stages, then waits in one of two staging
-FIFOs (express lanes, and the others) for the admission register, which
-takes an express frame first. Frames of the preemptable and host lanes are
-selected only while fewer than seven of them are between selection and
-admission, express frames while fewer than eight express frames are, so an
-express frame never waits for a place held by a frame of another lane. The fixed-latency stages hold frames of every lane in
-their order of selection, and a frame ahead of an express frame there costs
-it nothing beyond the stages' own latency.
+A frame goes through fixed-latency stages, then waits in one of three
+staging FIFOs (express lanes of 10 Gb/s ports, express lanes of 1 Gb/s
+ports, and the others) for the admission register, which takes them in
+that order. Frames are selected only while fewer than three 10 Gb/s express
+frames, eight 1 Gb/s express frames or seven other frames, by the frame's
+own kind, are between selection and admission, so a frame never waits for
+a place held by a frame of another kind. The fixed-latency stages hold
+frames of every lane in their order of selection, and a frame ahead of an
+express frame there costs it nothing beyond the stages' own latency.
 
-A kept frame leaves admission for one of two enqueue registers, one for
-frames of the express lanes and one for the others. The enqueue stage sends
-one copy per cycle, from the express register whenever it holds a frame, and
-from the other register in the cycles that the express register leaves. A
-register takes the next frame in the cycle in which its last copy leaves.
-A frame of a preemptable or host lane is taken into the admission register
-only when the other register is empty or sends its last copy in that cycle,
-so it moves on at the next admission and never holds an express frame
-back. An express frame therefore waits at most for the frame in the
-admission register (2 cycles) and for the copies of the express frame being
-enqueued, never for the copies of a frame of another lane. Copies of a
-frame of another lane may be enqueued before and after those of an express
-frame, which keeps the order per queue within each lane.
+A kept frame leaves admission for one of three enqueue registers, one per
+kind. The enqueue stage sends one copy per cycle, from the 10 Gb/s express
+register whenever it holds a frame, from the 1 Gb/s express register in the
+cycles that it leaves, and from the other register in the cycles that both
+leave. A register takes the next frame in the cycle in which its last copy
+leaves. A frame of a 1 Gb/s express lane, or of a preemptable or host lane,
+is taken into the admission register only when its register is empty or
+sends its last copy in that cycle, and not while the frame leaving
+admission in that cycle goes to the same register. It therefore moves on at
+the next admission and never holds a frame of a higher kind back.
+
+A 10 Gb/s express frame waits at most for the frame in the admission
+register (2 cycles) and for the copies of the other 10 Gb/s express frame
+being enqueued, never for the copies of a 1 Gb/s express frame or of a
+frame of another lane. With up to 10 copies ahead and two of its own, its
+last copy leaves within 14 cycles of its entry into the staging FIFO. A 1
+Gb/s express frame can also wait for one frame of each other express lane,
+94 cycles with up to 10 copies each. Copies of frames of lower kinds may be
+enqueued before and after those of a frame, which keeps the order per queue
+within each lane.
 
 Last cells are written at most one per write slot, and commit selects a
 frame every two cycles, so an express frame that is ready is selected within
@@ -360,8 +379,9 @@ A frame is dropped with the first reason that applies:
 A dropped frame's chain goes back to the free list. A kept frame is written
 to the frame table (tail, cell count, references = copies, its reserve and
 pool cells, the ports whose entry came from a reserve, the ingress port) and
-its copies are enqueued one per cycle in port order, the copies of an
-express frame ahead of the copies still waiting from other lanes.
+its copies are enqueued one per cycle in port order, the copies of a 10
+Gb/s express frame ahead of those of a 1 Gb/s express frame, and both ahead
+of the copies still waiting from other lanes.
 
 Policing
 ^^^^^^^^
