@@ -341,6 +341,7 @@ module mtn_egress #(
   // READ ENGINE
   logic [NUM_TX_LANES-1:0][5:0] lane_space;
   logic [NUM_TX_LANES-1:0] pending_full;
+  logic [NUM_TX_LANES-1:0] pending_empty;
   logic host_pending_full;
   logic [5:0] host_space;
   logic [NUM_TX_LANES-1:0] push_valid;
@@ -400,6 +401,7 @@ module mtn_egress #(
       .rd_next_i       (rd_next_i),
       .lane_space_i    (lane_space),
       .pending_full_i  (pending_full),
+      .pending_empty_i (pending_empty),
       .push_valid_o    (push_valid),
       .push_word_o     (push_word),
       .pend_valid_o    (pend_valid),
@@ -448,6 +450,7 @@ module mtn_egress #(
       .pend_close_i      (pend_close),
       .pend_return_i     (pend_return),
       .pending_full_o    (line_pending_full),
+      .pending_empty_o   (pending_empty),
       .txrec_valid_i     (txrec_valid_i),
       .txrec_i           (txrec_i),
       .txrec_ready_o     (txrec_ready_o),

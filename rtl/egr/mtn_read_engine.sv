@@ -49,6 +49,7 @@ module mtn_read_engine #(
     // tx lane FIFOs
     input  logic                   [   NUM_TX_LANES-1:0][SPACE_W-1:0] lane_space_i,
     input  logic                   [   NUM_TX_LANES-1:0]              pending_full_i,
+    input  logic                   [   NUM_TX_LANES-1:0]              pending_empty_i,
     output logic                   [   NUM_TX_LANES-1:0]              push_valid_o,
     output mtn_pkg::lane_word_t                                       push_word_o,
     // copies whose first word went out
@@ -80,15 +81,14 @@ module mtn_read_engine #(
   localparam int unsigned WORD_BYTES = mtn_pkg::WORD_BYTES;
   localparam int unsigned WORDS_PER_CELL = mtn_pkg::WORDS_PER_CELL;
 
-  // Read tiers, served in this order. Urgent lanes and express starts of one
-  // speed share a round robin, so each waits for every other lane of its
-  // speed at most once.
+  // READ TIERS
   localparam int unsigned TIER_BURST = 0;
-  localparam int unsigned TIER_FAST = 1;  // 10G: urgent lanes, express starts
-  localparam int unsigned TIER_SLOW = 2;  // 1G: urgent lanes, express starts
-  localparam int unsigned TIER_OTHER = 3;
-  localparam int unsigned TIER_HOST = 4;
-  localparam int unsigned NUM_TIERS = 5;
+  localparam int unsigned TIER_FAST_START = 1;  // 10G express starts
+  localparam int unsigned TIER_FAST_URGENT = 2;
+  localparam int unsigned TIER_SLOW = 3;  // 1G: urgent lanes, express starts
+  localparam int unsigned TIER_OTHER = 4;
+  localparam int unsigned TIER_HOST = 5;
+  localparam int unsigned NUM_TIERS = 6;
 
   // LANE STATE
   logic [NUM_TX_LANES-1:0] act_valid_q;  // reserved at dequeue
@@ -192,10 +192,13 @@ module mtn_read_engine #(
 
   // READ REQUESTS
   // Urgent lanes have a frame on the wire and a FIFO below its low-water
-  // mark. They share the tier of their speed with the express lanes that
-  // start a copy, 10G before 1G. A lane that starts a copy gets its first
-  // START_CELLS cells in consecutive slots, and no other copy starts
-  // meanwhile.
+  // mark. 10G express starts rank above urgent 10G lanes, but on 1G ports the
+  // two share one round robin, since 1G starts ranked first could hold the
+  // third cell of a start burst past the two already in the FIFO. An express
+  // lane takes the start rank only while its pending FIFO is empty, so a lane
+  // of back-to-back best-effort copies gets one ranked start per copy sent.
+  // A lane that starts a copy gets its first START_CELLS cells in consecutive
+  // slots, and no other copy starts meanwhile.
   //
   // A preemptable copy starts only once the express copy of its port has
   // its first word in the FIFO. Admission of the express copy counted the
@@ -216,7 +219,8 @@ module mtn_read_engine #(
       logic xgmii;
       logic express_start;
       xgmii = (l != HOST_LANE) && (32'(port_of(l)) >= N_GMII);
-      express_start = (l != HOST_LANE) && (l % 2 == 0) && !started_q[l] && !burst_active_q;
+      express_start = (l != HOST_LANE) && (l % 2 == 0) && !started_q[l] && !burst_active_q &&
+          pending_empty_i[l];
       can_read[l] = act_ready_q[l] && !abort_q[l] && !port_blocked_i[port_of(l)] &&
           (req_bytes_q[l] != '0) && req_known_q[l] && space_ok_q[l] &&
           (started_q[l] || !express_waits[l]);
@@ -226,8 +230,12 @@ module mtn_read_engine #(
         end
         if (l == HOST_LANE) begin
           tier_request[TIER_HOST][l] = 1'b1;
+        end else if (xgmii && express_start) begin
+          tier_request[TIER_FAST_START][l] = 1'b1;
+        end else if (xgmii && urgent_q[l]) begin
+          tier_request[TIER_FAST_URGENT][l] = 1'b1;
         end else if (urgent_q[l] || express_start) begin
-          tier_request[xgmii?TIER_FAST : TIER_SLOW][l] = 1'b1;
+          tier_request[TIER_SLOW][l] = 1'b1;
         end else if (started_q[l] || !burst_active_q) begin
           tier_request[TIER_OTHER][l] = 1'b1;
         end
@@ -517,12 +525,28 @@ module mtn_read_engine #(
                     clk_i, rst_ni)
   `MTN_ASSERT(ClaimMatchesLane, rel_claim_o == (finish_valid && self_release[finish_lane]), clk_i,
               rst_ni)
-  `MTN_ASSERT_NEVER(DropWhileHeld, finish_valid && abort_q[finish_lane] &&
-                    !sof_pushed_q[finish_lane] && !event_ready_i, clk_i, rst_ni)
+  `MTN_ASSERT_NEVER(
+      DropWhileHeld,
+      finish_valid && abort_q[finish_lane] && !sof_pushed_q[finish_lane] && !event_ready_i, clk_i,
+      rst_ni)
   `MTN_COVER(BurstServed, burst_active_q && grant && (grant_tier == 3'(TIER_BURST)), clk_i, rst_ni)
-  `MTN_COVER(FastServed, grant && (grant_tier == 3'(TIER_FAST)), clk_i, rst_ni)
+  `MTN_COVER(FastStartServed, grant && (grant_tier == 3'(TIER_FAST_START)), clk_i, rst_ni)
+  `MTN_COVER(FastUrgentServed, grant && (grant_tier == 3'(TIER_FAST_URGENT)), clk_i, rst_ni)
   `MTN_COVER(SlowServed, grant && (grant_tier == 3'(TIER_SLOW)), clk_i, rst_ni)
-  `MTN_ASSERT_NEVER(StartDuringBurst, grant && burst_active_q && (grant_lane != burst_lane_q) &&
-                    !started_q[grant_lane] && (32'(grant_lane) != HOST_LANE), clk_i, rst_ni)
+  `MTN_COVER(
+      ExpressStartAsOther,
+      grant && (grant_tier == 3'(TIER_OTHER)) && !started_q[grant_lane] && (grant_lane[0] == 1'b0) && !pending_empty_i[grant_lane],
+      clk_i, rst_ni)
+  `MTN_ASSERT_NEVER(StartRankWithPending,
+                    grant && (grant_tier == 3'(TIER_FAST_START)) && !pending_empty_i[grant_lane],
+                    clk_i, rst_ni)
+  `MTN_ASSERT_NEVER(
+      SlowStartWithPending,
+      grant && (grant_tier == 3'(TIER_SLOW)) && !started_q[grant_lane] && !pending_empty_i[grant_lane],
+      clk_i, rst_ni)
+  `MTN_ASSERT_NEVER(
+      StartDuringBurst,
+      grant && burst_active_q && (grant_lane != burst_lane_q) && !started_q[grant_lane] && (32'(grant_lane) != HOST_LANE),
+      clk_i, rst_ni)
 
 endmodule

@@ -27,6 +27,7 @@ module mtn_tx_tracker #(
     input mtn_pkg::latest_start_t pend_close_i,
     input logic pend_return_i,  // the copy was taken from the returned copies
     output logic [NUM_TX_LANES-1:0] pending_full_o,
+    output logic [NUM_TX_LANES-1:0] pending_empty_o,
     // tx records
     input logic [N_LINE_PORTS-1:0] txrec_valid_i,
     input mtn_pkg::tx_record_t [N_LINE_PORTS-1:0] txrec_i,
@@ -243,6 +244,7 @@ module mtn_tx_tracker #(
     assign pending_full_o[l] = ((RETURN_COUNT_W + 1)'(pend_count[l]) +
                                 (RETURN_COUNT_W + 1)'(ret_waiting[l])) >=
         (RETURN_COUNT_W + 1)'(PENDING_DEPTH);
+    assign pending_empty_o[l] = (pend_count[l] == '0);
   end
 
   // The copy taken or dropped is read from its entry in the next cycle, which
@@ -260,6 +262,7 @@ module mtn_tx_tracker #(
   assign ret_copy_o = ret_read_copy[ret_read_lane_q];
 
   assign pending_full_o[HOST_LANE] = 1'b0;
+  assign pending_empty_o[HOST_LANE] = 1'b1;
 
   // FLUSH WALK
   // After a tx flush every pending copy of the port becomes a port-reset
