@@ -309,7 +309,13 @@ module mtn_scheduler #(
   logic [NUM_QUEUES-1:0] refund;
   logic [NUM_TX_LANES-1:0][NUM_CLASSES-1:0] lane_eligible;
   logic [NUM_TX_LANES-1:0][mtn_pkg::CLASS_W-1:0] lane_class;
-  logic [2:0][NUM_TX_LANES-1:0] lane_request;
+  localparam int unsigned TIER_FAST_EXPRESS = 0;
+  localparam int unsigned TIER_SLOW_EXPRESS = 1;
+  localparam int unsigned TIER_PREEMPT = 2;
+  localparam int unsigned TIER_HOST = 3;
+  localparam int unsigned NUM_TIERS = 4;
+
+  logic [NUM_TIERS-1:0][NUM_TX_LANES-1:0] lane_request;
   logic grant_valid;
   logic [LANE_INDEX_W-1:0] grant_lane;
   logic [1:0] grant_tier;
@@ -354,16 +360,21 @@ module mtn_scheduler #(
   end
 
   // DEQUEUE ARBITER
-  // One dequeue per cycle, express lanes first, then preemptable, then host.
+  // One dequeue per cycle: express lanes of 10G ports, express lanes of 1G
+  // ports, preemptable lanes, then the host lane.
   always_comb begin
     lane_request = '0;
     for (int l = 0; l < NUM_TX_LANES; l++) begin
       logic wants;
       wants = lane_idle_i[l] && (|lane_eligible[l]);
       if (l == HOST_LANE) begin
-        lane_request[2][l] = wants;
+        lane_request[TIER_HOST][l] = wants;
+      end else if (l % 2 == 1) begin
+        lane_request[TIER_PREEMPT][l] = wants;
+      end else if (xgmii_port(l / 2)) begin
+        lane_request[TIER_FAST_EXPRESS][l] = wants;
       end else begin
-        lane_request[l%2][l] = wants;
+        lane_request[TIER_SLOW_EXPRESS][l] = wants;
       end
     end
   end
@@ -397,9 +408,9 @@ module mtn_scheduler #(
 
   logic [NUM_TX_LANES-1:0] lane_return;
   logic [NUM_TX_LANES-1:0][PICK_W-2-LANE_INDEX_W:0] lane_payload;
-  logic [2:0][LANE_INDEX_W-1:0] rr_last_q;
-  logic [2:0][PICK_W-2:0] tier_pick;
-  logic [2:0] tier_any;
+  logic [NUM_TIERS-1:0][LANE_INDEX_W-1:0] rr_last_q;
+  logic [NUM_TIERS-1:0][PICK_W-2:0] tier_pick;
+  logic [NUM_TIERS-1:0] tier_any;
   logic [PICK_W-2:0] grant_pick;
   mtn_pkg::class_t grant_class;
 
@@ -414,7 +425,7 @@ module mtn_scheduler #(
   end
 
   always_comb begin
-    for (int t = 0; t < 3; t++) begin
+    for (int t = 0; t < NUM_TIERS; t++) begin
       logic [NUM_TX_LANES-1:0] above;
       logic [PICK_W-1:0] upper;
       logic [PICK_W-1:0] lower;
@@ -427,7 +438,12 @@ module mtn_scheduler #(
       tier_pick[t] = upper[PICK_W-1] ? upper[PICK_W-2:0] : lower[PICK_W-2:0];
     end
     grant_valid = |tier_any;
-    grant_tier  = tier_any[0] ? 2'd0 : (tier_any[1] ? 2'd1 : 2'd2);
+    grant_tier = 2'(TIER_HOST);
+    for (int t = NUM_TIERS - 1; t >= 0; t--) begin
+      if (tier_any[t]) begin
+        grant_tier = 2'(t);
+      end
+    end
     grant_pick  = tier_pick[grant_tier];
     {grant_lane, grant_return, grant_class} = grant_pick;
   end
@@ -610,7 +626,8 @@ module mtn_scheduler #(
   `MTN_ASSERT(GrantIsRequested, grant_valid |-> lane_request[grant_tier][grant_lane], clk_i,
               rst_ni)
   `MTN_ASSERT(HostTierHostLane,
-              grant_valid && (grant_tier == 2'd2) |-> (32'(grant_lane) == HOST_LANE), clk_i, rst_ni)
+              grant_valid && (grant_tier == 2'(TIER_HOST)) |-> (32'(grant_lane) == HOST_LANE), clk_i,
+              rst_ni)
   logic grant_closed;
   logic inflight_wraps;
 
