@@ -7,6 +7,7 @@ module mtn_commit
   import mtn_store_pkg::*;
 #(
     parameter int unsigned N_LINE_PORTS = 10,
+    parameter int unsigned N_GMII = 8,  // ports below are 1G, the others 10G
     parameter int unsigned N_LANES = 2 * N_LINE_PORTS + 1,
     parameter int unsigned N_STREAMS = 1024,
     parameter int unsigned N_STREAM_GATES = 32,
@@ -92,6 +93,7 @@ module mtn_commit
   // holds every frame that may be in flight for it.
   localparam int unsigned STAGED_FRAMES = 7;
   localparam int unsigned STAGED_W = $clog2(STAGED_FRAMES + 2);
+  localparam int unsigned FAST_FRAMES = 3;  // express frames of 10G ports in flight
 
   // Frame between selection and admission
   typedef struct packed {
@@ -138,10 +140,13 @@ module mtn_commit
   logic                        a_valid;
   staged_frame_t               a;
   logic                        a_move;
-  logic                        a_express_q;  // the frame in admission is express
+  logic                        a_fast_q;  // the frame in admission is express from a 10G port
+  logic                        a_express_q;  // the frame in admission is express from a 1G port
   logic                        selected_q;
+  logic       [  STAGED_W-1:0] fast_flight_q;
   logic       [  STAGED_W-1:0] express_flight_q;
   logic       [  STAGED_W-1:0] other_flight_q;
+  logic                        fast_go;
   logic                        express_go;
   logic                        other_go;
   logic                        front_init_done;
@@ -149,11 +154,16 @@ module mtn_commit
   logic       [LANE_IDX_W-1:0] select_lane;
 
   // LANE SELECTION
-  // Express lanes first. The preemptable lanes and the host lane share a
-  // second round robin. A new frame is taken every other cycle at most.
+  // Express lanes of 10G ports first, then those of 1G ports. The preemptable
+  // lanes and the host lane share a third round robin. A new frame is taken
+  // every other cycle at most.
+  logic [N_LINE_PORTS-1:0] fast_ready;
   logic [N_LINE_PORTS-1:0] express_ready;
   logic [  N_LINE_PORTS:0] other_ready;
+  logic [  PORT_IDX_W-1:0] fast_ptr_q;
   logic [  PORT_IDX_W-1:0] express_ptr_q;
+  logic                    fast_found;
+  logic [  PORT_IDX_W-1:0] fast_pick;
   logic [     OTHER_W-1:0] other_ptr_q;
   logic                    express_found;
   logic [  PORT_IDX_W-1:0] express_pick;
@@ -161,7 +171,8 @@ module mtn_commit
   logic [     OTHER_W-1:0] other_pick;
 
   for (genvar p = 0; p < N_LINE_PORTS; p++) begin : g_ready
-    assign express_ready[p] = rec_ready_i[2*p];
+    assign fast_ready[p]    = (p >= N_GMII) && rec_ready_i[2*p];
+    assign express_ready[p] = (p < N_GMII) && rec_ready_i[2*p];
     assign other_ready[p]   = rec_ready_i[2*p+1];
   end
   assign other_ready[N_LINE_PORTS] = rec_ready_i[HOST_LANE];
@@ -169,6 +180,18 @@ module mtn_commit
   always_comb begin
     logic [PORT_IDX_W:0] index;
     logic [   OTHER_W:0] other_index;
+    fast_found = 1'b0;
+    fast_pick  = '0;
+    for (int unsigned i = 0; i < N_LINE_PORTS; i++) begin
+      index = (PORT_IDX_W + 1)'(fast_ptr_q) + (PORT_IDX_W + 1)'(i);
+      if (index >= (PORT_IDX_W + 1)'(N_LINE_PORTS)) begin
+        index = index - (PORT_IDX_W + 1)'(N_LINE_PORTS);
+      end
+      if (!fast_found && fast_ready[index[PORT_IDX_W-1:0]]) begin
+        fast_found = 1'b1;
+        fast_pick  = index[PORT_IDX_W-1:0];
+      end
+    end
     express_found = 1'b0;
     express_pick  = '0;
     for (int unsigned i = 0; i < N_LINE_PORTS; i++) begin
@@ -195,12 +218,15 @@ module mtn_commit
     end
   end
 
+  assign fast_go = fast_found && (fast_flight_q < STAGED_W'(FAST_FRAMES));
   assign express_go = express_found && (express_flight_q < STAGED_W'(STAGED_FRAMES + 1));
   assign other_go = other_found && (other_flight_q < STAGED_W'(STAGED_FRAMES));
-  assign select = !selected_q && front_init_done && (express_go || other_go);
+  assign select = !selected_q && front_init_done && (fast_go || express_go || other_go);
 
   always_comb begin
-    if (express_go) begin
+    if (fast_go) begin
+      select_lane = LANE_IDX_W'({fast_pick, 1'b0});
+    end else if (express_go) begin
       select_lane = LANE_IDX_W'({express_pick, 1'b0});
     end else if (other_pick == OTHER_W'(N_LINE_PORTS)) begin
       select_lane = LANE_IDX_W'(HOST_LANE);
@@ -218,18 +244,24 @@ module mtn_commit
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      fast_ptr_q    <= '0;
       express_ptr_q <= '0;
       other_ptr_q   <= '0;
       selected_q       <= 1'b0;
+      fast_flight_q    <= '0;
       express_flight_q <= '0;
       other_flight_q   <= '0;
     end else begin
       selected_q <= select;
-      express_flight_q <= express_flight_q + STAGED_W'(select && express_go) -
+      fast_flight_q <= fast_flight_q + STAGED_W'(select && fast_go) -
+          STAGED_W'(a_move && a_fast_q);
+      express_flight_q <= express_flight_q + STAGED_W'(select && !fast_go && express_go) -
           STAGED_W'(a_move && a_express_q);
-      other_flight_q <= other_flight_q + STAGED_W'(select && !express_go) -
-          STAGED_W'(a_move && !a_express_q);
-      if (select && express_go) begin
+      other_flight_q <= other_flight_q + STAGED_W'(select && !fast_go && !express_go) -
+          STAGED_W'(a_move && !a_fast_q && !a_express_q);
+      if (select && fast_go) begin
+        fast_ptr_q <= (fast_pick == PORT_IDX_W'(N_LINE_PORTS - 1)) ? '0 : fast_pick + 1'b1;
+      end else if (select && express_go) begin
         express_ptr_q <= (express_pick == PORT_IDX_W'(N_LINE_PORTS - 1)) ? '0 : express_pick + 1'b1;
       end else if (select) begin
         other_ptr_q <= (other_pick == OTHER_W'(N_LINE_PORTS)) ? '0 : other_pick + 1'b1;
@@ -474,13 +506,18 @@ module mtn_commit
   end
 
   logic                           unused_frer;
+  logic [  $clog2(FAST_FRAMES):0] fast_count;
   logic [$clog2(STAGED_FRAMES+1):0] express_count;
   logic [  $clog2(STAGED_FRAMES):0] other_count;
-  assign unused_frer = ^{frer_valid, frer_loop, express_count, other_count};
+  assign unused_frer = ^{frer_valid, frer_loop, fast_count, express_count, other_count};
 
-  // Admission takes the express frames first. Order is kept per lane, which
-  // is all that is needed.
+  // Admission takes the express frames of 10G ports first, then those of 1G
+  // ports. Order is kept per lane, which is all that is needed.
+  logic    done_fast;
   logic    done_express;
+  logic    fast_valid;
+  logic    fast_room;
+  staged_entry_t fast_head;
   logic    express_valid;
   logic    express_room;
   staged_entry_t express_head;
@@ -488,16 +525,43 @@ module mtn_commit
   logic    other_room;
   staged_entry_t other_head;
   logic    a_load;
+  logic    a_fast;
   logic    a_express;
+  logic    a_other;
   logic    a_valid_q;
+  logic    express_enqueue_room;
   logic    other_enqueue_room;
 
-  assign done_express = (done.lane != LANE_IDX_W'(HOST_LANE)) && !done.lane[0];
-  assign staged_ready = done_express ? express_room : other_room;
-  // A frame of another lane is loaded only when its enqueue register will be
-  // free, so it never holds the admission register against an express frame.
-  assign a_load       = (express_valid || (other_valid && other_enqueue_room)) && (!a_valid_q || a_move);
-  assign a_express    = express_valid;
+  assign done_fast = (done.lane != LANE_IDX_W'(HOST_LANE)) && !done.lane[0] &&
+      (port_of_lane(done.lane) >= port_t'(N_GMII));
+  assign done_express = (done.lane != LANE_IDX_W'(HOST_LANE)) && !done.lane[0] && !done_fast;
+  assign staged_ready = done_fast ? fast_room : (done_express ? express_room : other_room);
+  // A frame of a 1G express lane or of another lane is loaded only when its
+  // enqueue register will be free, and not while the frame that leaves
+  // admission in this cycle goes to the same register, so it never holds the
+  // admission register against an express frame of a 10G port.
+  assign a_fast       = fast_valid;
+  assign a_express    = !fast_valid && express_valid && express_enqueue_room &&
+      !(a_move && a_express_q);
+  assign a_other      = !fast_valid && !a_express && other_valid && other_enqueue_room &&
+      !(a_move && !a_fast_q && !a_express_q);
+  assign a_load       = (a_fast || a_express || a_other) && (!a_valid_q || a_move);
+
+  mtn_sync_fifo #(
+      .WIDTH($bits(staged_entry_t)),
+      .DEPTH(FAST_FRAMES)
+  ) u_staged_fast (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .flush_i   (1'b0),
+      .wr_valid_i(done.valid && done_fast),
+      .wr_data_i (staged_entry),
+      .wr_ready_o(fast_room),
+      .rd_valid_o(fast_valid),
+      .rd_data_o (fast_head),
+      .rd_ready_i(a_load && a_fast),
+      .count_o   (fast_count)
+  );
 
   mtn_sync_fifo #(
       .WIDTH($bits(staged_entry_t)),
@@ -522,12 +586,12 @@ module mtn_commit
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .flush_i   (1'b0),
-      .wr_valid_i(done.valid && !done_express),
+      .wr_valid_i(done.valid && !done_fast && !done_express),
       .wr_data_i (staged_entry),
       .wr_ready_o(other_room),
       .rd_valid_o(other_valid),
       .rd_data_o (other_head),
-      .rd_ready_i(a_load && !a_express),
+      .rd_ready_i(a_load && a_other),
       .count_o   (other_count)
   );
 
@@ -540,15 +604,25 @@ module mtn_commit
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       a_valid_q   <= 1'b0;
+      a_fast_q    <= 1'b0;
       a_express_q <= 1'b0;
       a           <= '0;
       a_count     <= '0;
     end else begin
       a_valid_q <= a_load || (a_valid_q && !a_move);
       if (a_load) begin
+        a_fast_q    <= a_fast;
         a_express_q <= a_express;
-        a       <= a_express ? express_head.frame : other_head.frame;
-        a_count <= a_express ? express_head.count : other_head.count;
+        if (a_fast) begin
+          a       <= fast_head.frame;
+          a_count <= fast_head.count;
+        end else if (a_express) begin
+          a       <= express_head.frame;
+          a_count <= express_head.count;
+        end else begin
+          a       <= other_head.frame;
+          a_count <= other_head.count;
+        end
       end
     end
   end
@@ -565,8 +639,10 @@ module mtn_commit
       .a_planned_i        (a_count.planned),
       .a_kept_i           (a_count.kept),
       .a_removed_i        (a_count.removed),
+      .a_fast_i           (a_fast_q),
       .a_express_i        (a_express_q),
       .a_move_o           (a_move),
+      .express_room_o     (express_enqueue_room),
       .other_room_o       (other_enqueue_room),
       .pool_room_i        (pool_room_i),
       .res_room_i         (res_room_i),
@@ -603,6 +679,8 @@ module mtn_commit
   `MTN_ASSERT(SelectEveryOtherCycle, select |=> !select, clk_i, rst_ni)
   `MTN_ASSERT(DecisionOfFrame, s1_valid_q |-> (dec_rdata.head == s1_rec_q.head), clk_i, rst_ni)
   `MTN_ASSERT_NEVER(StagedOverflow, done.valid && !staged_ready, clk_i, rst_ni)
+  `MTN_ASSERT_NEVER(FastFlightOverflow, fast_flight_q > STAGED_W'(FAST_FRAMES), clk_i, rst_ni)
+  `MTN_ASSERT_NEVER(FastLoadWhileOthers, a_load && !a_fast && fast_valid, clk_i, rst_ni)
   `MTN_ASSERT(PolicingAnswerInTime, front_q[PSFP_LATENCY].valid && front_q[PSFP_LATENCY].frer
               |-> psfp_res_valid, clk_i, rst_ni)
   `MTN_ASSERT_NEVER(PolicingAnswerUnasked, psfp_res_valid && !(front_q[PSFP_LATENCY].valid &&

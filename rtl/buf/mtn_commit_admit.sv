@@ -19,8 +19,10 @@ module mtn_commit_admit
     input  logic          [3:0] a_planned_i,  // copy count D
     input  logic          [3:0] a_kept_i,     // copies left by recovery
     input  logic          [3:0] a_removed_i,  // copies removed by recovery
-    input  logic                a_express_i,  // the frame came from an express lane
+    input  logic                a_fast_i,  // the frame came from an express lane of a 10G port
+    input  logic                a_express_i,  // the frame came from an express lane of a 1G port
     output logic                a_move_o,
+    output logic                express_room_o,  // a frame of a 1G express lane may be loaded
     output logic                other_room_o,  // a frame of another lane may be loaded
 
     // admission state
@@ -74,12 +76,16 @@ module mtn_commit_admit
   staged_frame_t a;
   logic          a_valid;
   logic          a_move;
-  logic          express_valid_q;  // express frame whose copies are enqueued
+  logic          fast_valid_q;  // 10G express frame whose copies are enqueued
+  pending_t      fast_q;
+  logic          express_valid_q;  // 1G express frame whose copies are enqueued
   pending_t      express_q;
   logic          other_valid_q;  // frame of another lane whose copies are enqueued
   pending_t      other_q;
+  logic          fast_last;
   logic          express_last;
   logic          other_last;
+  logic          fast_free;
   logic          express_free;
   logic          other_free;
   pending_t      copy_frame;  // frame of the copy enqueued in this cycle
@@ -89,19 +95,44 @@ module mtn_commit_admit
   assign a_move_o = a_move;
 
   // EXPRESS COPIES FIRST
-  // The express register sends a copy in every cycle in which it holds a
-  // frame, and the other register only in the cycles it leaves. Each is free
-  // for the next frame in the cycle its last copy leaves.
+  // The register of 10G express frames sends a copy in every cycle in which
+  // it holds a frame, the register of 1G express frames in the cycles it
+  // leaves, and the other register in the cycles both leave. Each is free for
+  // the next frame in the cycle its last copy leaves.
+  assign fast_last = fast_valid_q && ((fast_q.mask & (fast_q.mask - 1'b1)) == '0);
   assign express_last = express_valid_q && ((express_q.mask & (express_q.mask - 1'b1)) == '0);
-  assign other_last   = other_valid_q && ((other_q.mask & (other_q.mask - 1'b1)) == '0);
-  assign express_free = !express_valid_q || express_last;
-  assign other_free   = !other_valid_q || (other_last && !express_valid_q);
+  assign other_last = other_valid_q && ((other_q.mask & (other_q.mask - 1'b1)) == '0);
+  assign fast_free = !fast_valid_q || fast_last;
+  assign express_free = !express_valid_q || (express_last && !fast_valid_q);
+  assign other_free = !other_valid_q || (other_last && !fast_valid_q && !express_valid_q);
+  assign express_room_o = express_free;
   assign other_room_o = other_free;
-  assign copy_frame   = express_valid_q ? express_q : other_q;
+
+  always_comb begin
+    if (fast_valid_q) begin
+      copy_frame = fast_q;
+    end else if (express_valid_q) begin
+      copy_frame = express_q;
+    end else begin
+      copy_frame = other_q;
+    end
+  end
 
   // The charges of a frame reach the counters one cycle after it moves on, so
   // the next frame waits for them. This is the two-cycle loop of admission.
-  assign a_move = a_valid && (a_express_i ? express_free : other_free) && !charge_valid_o;
+  logic register_free;
+
+  always_comb begin
+    if (a_fast_i) begin
+      register_free = fast_free;
+    end else if (a_express_i) begin
+      register_free = express_free;
+    end else begin
+      register_free = other_free;
+    end
+  end
+
+  assign a_move = a_valid && register_free && !charge_valid_o;
 
   // ADMISSION
   decision_t                  dec;
@@ -360,22 +391,31 @@ module mtn_commit_admit
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      fast_valid_q    <= 1'b0;
+      fast_q          <= '0;
       express_valid_q <= 1'b0;
       express_q       <= '0;
       other_valid_q   <= 1'b0;
       other_q         <= '0;
     end else begin
+      if (a_keep && a_fast_i) begin
+        fast_valid_q <= 1'b1;
+        fast_q       <= a_pending;
+      end else if (fast_valid_q) begin
+        fast_valid_q <= !fast_last;
+        fast_q.mask  <= fast_q.mask & (fast_q.mask - 1'b1);
+      end
       if (a_keep && a_express_i) begin
         express_valid_q <= 1'b1;
         express_q       <= a_pending;
-      end else if (express_valid_q) begin
+      end else if (express_valid_q && !fast_valid_q) begin
         express_valid_q <= !express_last;
         express_q.mask  <= express_q.mask & (express_q.mask - 1'b1);
       end
-      if (a_keep && !a_express_i) begin
+      if (a_keep && !a_fast_i && !a_express_i) begin
         other_valid_q <= 1'b1;
         other_q       <= a_pending;
-      end else if (other_valid_q && !express_valid_q) begin
+      end else if (other_valid_q && !fast_valid_q && !express_valid_q) begin
         other_valid_q <= !other_last;
         other_q.mask  <= other_q.mask & (other_q.mask - 1'b1);
       end
@@ -461,12 +501,12 @@ module mtn_commit_admit
     enq_o.copy.ts_tag        = copy_frame.dec.ts_tag;
   end
 
-  assign enq_valid_o = express_valid_q || other_valid_q;
+  assign enq_valid_o = fast_valid_q || express_valid_q || other_valid_q;
 
   // ASSERTIONS
   `MTN_ASSERT_NEVER(EnqueueEmptyMask, enq_valid_o && (copy_frame.mask == '0), clk_i, rst_ni)
-  `MTN_ASSERT_NEVER(KeptIntoBusyRegister, a_keep && (a_express_i ? !express_free : !other_free),
-                    clk_i, rst_ni)
+  `MTN_ASSERT_NEVER(KeptIntoBusyRegister, a_keep && !register_free, clk_i, rst_ni)
+  `MTN_ASSERT_NEVER(FrameOfTwoKinds, a_valid && a_fast_i && a_express_i, clk_i, rst_ni)
   `MTN_ASSERT(CopiesCounted, a_valid && !dropped |-> (copies == 4'($countones(accept))), clk_i,
               rst_ni)
   `MTN_ASSERT(PoolEntriesCounted, a_valid |-> (pool_count == 4'($countones(pool_entry))), clk_i,

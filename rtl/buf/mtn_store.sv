@@ -317,6 +317,7 @@ module mtn_store
   // COMMIT
   mtn_commit #(
       .N_LINE_PORTS  (N_LINE_PORTS),
+      .N_GMII        (N_GMII),
       .N_LANES       (N_LANES),
       .N_STREAMS     (N_STREAMS),
       .N_STREAM_GATES(N_STREAM_GATES),
