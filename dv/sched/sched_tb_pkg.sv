@@ -129,8 +129,8 @@ package sched_tb_pkg;
   endfunction
 
   function automatic longint path_ns(int unsigned port, bit preempt_lane);
-    if (byte_ns[port] > 1.0) return preempt_lane ? 3350 : 800;
-    return preempt_lane ? 3340 : 145;
+    if (byte_ns[port] > 1.0) return preempt_lane ? 3359 : 815;
+    return preempt_lane ? 3348 : 137;
   endfunction
 
   function automatic int unsigned need_bytes(int unsigned port, int unsigned wire_length,

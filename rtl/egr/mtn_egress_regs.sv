@@ -67,10 +67,10 @@ module mtn_egress_regs #(
   localparam logic [11:0] MAX_SDU_BASE = 12'hc00;
 
   // Path bounds after reset, in ns (express, preemptable)
-  localparam logic [15:0] PATH_EXPRESS_XGMII = 16'd145;
-  localparam logic [15:0] PATH_EXPRESS_GMII = 16'd800;
-  localparam logic [15:0] PATH_PREEMPT_XGMII = 16'd3340;
-  localparam logic [15:0] PATH_PREEMPT_GMII = 16'd3350;
+  localparam logic [15:0] PATH_EXPRESS_XGMII = 16'd137;
+  localparam logic [15:0] PATH_EXPRESS_GMII = 16'd815;
+  localparam logic [15:0] PATH_PREEMPT_XGMII = 16'd3348;
+  localparam logic [15:0] PATH_PREEMPT_GMII = 16'd3359;
 
   function automatic logic [31:0] path_reset(int p);
     return (p >= int'(N_GMII)) ? {PATH_PREEMPT_XGMII, PATH_EXPRESS_XGMII} :
