@@ -3,7 +3,8 @@
 module egr_bench #(
     parameter string NAME = "tb_egress",
     // 0 random, 1 tx resets, 2 shapers, 3 read underrun, 4 pending, 5 gates, 6 line rate,
-    // 7 tx resets of several ports at once with the statistics input held
+    // 7 tx resets of several ports at once with the statistics input held,
+    // 8 1 Gb/s express starts against best-effort express lanes of 10 Gb/s ports
     parameter int unsigned SCENARIO = 0
 );
 
@@ -18,6 +19,7 @@ module egr_bench #(
   localparam int unsigned SCENARIO_GATES = 5;
   localparam int unsigned SCENARIO_LINERATE = 6;
   localparam int unsigned SCENARIO_MULTI_RESET = 7;
+  localparam int unsigned SCENARIO_EXPRESS_START = 8;
   localparam int unsigned NUM_PORTS = NUM_LINE + 1;
   localparam int unsigned NUM_LANES = 2 * NUM_LINE + 1;
   localparam int unsigned HOST_LANE = 2 * NUM_LINE;
@@ -1040,6 +1042,86 @@ module egr_bench #(
     if (cells_left.size() != 0) fail("first copies not read within 16 slots");
   endtask
 
+  // EXPRESS START WAIT
+  // From the selection of a copy on a 1 Gb/s express lane to its first read
+  // request: 3 cycles and up to 4 to the next slot, then at most 64 slots
+  // behind the other lanes (read-wait table of the egress specification).
+  localparam longint unsigned EXPRESS_START_LIMIT = 7 + 64 * 4;
+  // A copy counts as pending on its lane from the request of its first cell
+  // until its tx record is taken. The margin covers the cycles between the
+  // request and the copy's entry into the pending FIFO.
+  localparam longint unsigned PENDING_MARGIN = 12;
+
+  task automatic check_express_starts(longint unsigned stop_cycle);
+    longint unsigned selected_at[NUM_LANES];
+    bit waiting[NUM_LANES];
+    int unsigned pending[NUM_LANES];
+    longint unsigned first_read_at[NUM_LANES];
+    longint unsigned record_at[NUM_LANES];
+    longint unsigned worst = 0;
+    int unsigned samples = 0;
+    int unsigned held_starts = 0;
+    foreach (waiting[l]) begin
+      waiting[l] = 1'b0;
+      pending[l] = 0;
+      first_read_at[l] = 0;
+      record_at[l] = 0;
+    end
+    while (cycle < stop_cycle) begin
+      @(posedge clk);
+      for (int p = 0; p < NUM_LINE; p++) begin
+        if (txrec_valid[p] && txrec_ready[p] && !txrec[p].preempt && pending[2*p] != 0) begin
+          pending[2*p]--;
+          record_at[2*p] = cycle;
+        end
+      end
+      // A 1 Gb/s express start has its rank once its own earlier copies
+      // have returned their records.
+      if (rd_req_valid && (int'(rd_req_lane) % 2 == 0) && (int'(rd_req_lane) != HOST_LANE) &&
+          frames.exists(int'(rd_req_cell))) begin
+        int unsigned lane;
+        bit start_waits;
+        lane = int'(rd_req_lane);
+        start_waits = 1'b0;
+        for (int l = 0; l < 2 * NUM_GMII; l += 2) begin
+          if (waiting[l] && cycle - selected_at[l] >= PENDING_MARGIN && pending[l] == 0 &&
+              cycle - record_at[l] >= PENDING_MARGIN)
+            start_waits = 1'b1;
+        end
+        if (lane / 2 >= NUM_GMII && pending[lane] != 0 &&
+            cycle - first_read_at[lane] >= PENDING_MARGIN) begin
+          if (start_waits)
+            fail($sformatf(
+                     "lane %0d started a copy with %0d pending ahead of a waiting 1 Gb/s express start",
+                     lane, pending[lane]));
+          else held_starts++;
+        end
+        pending[lane]++;
+        first_read_at[lane] = cycle;
+      end
+      if (rd_req_valid && waiting[int'(rd_req_lane)]) begin
+        longint unsigned wait_cycles;
+        wait_cycles = cycle - selected_at[int'(rd_req_lane)];
+        waiting[int'(rd_req_lane)] = 1'b0;
+        samples++;
+        if (wait_cycles > worst) worst = wait_cycles;
+        if (wait_cycles > EXPRESS_START_LIMIT)
+          fail($sformatf("express start on lane %0d read %0d cycles after its selection, limit %0d",
+                         rd_req_lane, wait_cycles, EXPRESS_START_LIMIT));
+      end
+      if (dut.deq_valid && !dut.deq_discard && (dut.deq_lane % 2 == 0) &&
+          (dut.deq_lane / 2 < NUM_GMII)) begin
+        selected_at[dut.deq_lane] = cycle;
+        waiting[dut.deq_lane] = 1'b1;
+      end
+    end
+    $display("%s: %0d 1 Gb/s express starts, worst selection to first read %0d cycles (limit %0d)",
+             NAME, samples, worst, EXPRESS_START_LIMIT);
+    $display("%s: %0d 10 Gb/s express lane starts behind a pending copy", NAME, held_starts);
+    if (samples < 40) fail("too few 1 Gb/s express starts measured");
+    if (held_starts == 0) fail("no 10 Gb/s express lane started behind a pending copy");
+  endtask
+
   // Measured wire rate of one port and class between two cycles, in Mb/s.
   function automatic real measured_rate(int unsigned port, int unsigned tclass,
                                         longint unsigned from, longint unsigned to);
@@ -1447,6 +1529,45 @@ module egr_bench #(
         wait (cycle >= 115_000);
         for (int p = 0; p < NUM_LINE; p++) set_count_late(p, 1'b0);
         for (int p = 0; p < NUM_LINE; p++) check_back_to_back(p);
+        wait_drained(500_000);
+      end
+
+      SCENARIO_EXPRESS_START: begin
+        // Ports 8 and 9 stay on the reset lane map, so their best-effort
+        // copies of class 0 leave on the express lane, back to back at line
+        // rate. The 1 Gb/s ports send long preemptable copies of class 1 and
+        // a cyclic express copy of class 7 every 10 us. A 10 Gb/s express
+        // lane with a copy pending must not start another ahead of a waiting
+        // 1 Gb/s express start.
+        strict_check = '0;
+        for (int p = 0; p < NUM_GMII; p++) begin
+          reg_write(12'h000 + 12'(4 * p), 32'h0f);
+          preempt_map[p] = 8'h0f;
+        end
+        for (int k = 0; k < NUM_LINE; k++) begin
+          fork
+            automatic int unsigned port = k;
+            automatic int unsigned tclass = (k < NUM_GMII) ? 1 : 0;
+            while (cycle < 150_000) begin
+              if (model_queue[port*8+tclass].size() + queued_for(port, tclass) < 6) begin
+                void'(offer((port < NUM_GMII) ? $urandom_range(600, 1518) : 60, 11'(1) << port,
+                            tclass));
+              end
+              @(posedge clk);
+            end
+          join_none
+        end
+        // Each express round also gives both 10 Gb/s ports a burst, so their
+        // express lanes start copies while the 1 Gb/s express starts wait.
+        fork
+          while (cycle < 150_000) begin
+            repeat ($urandom_range(3400, 3800)) @(posedge clk);
+            for (int p = 0; p < NUM_GMII; p++) void'(offer(60, 11'(1) << p, 7));
+            for (int f = 0; f < 6; f++) void'(offer(60, 11'b011_0000_0000, 0));
+          end
+        join_none
+        wait (cycle >= 10_000);
+        check_express_starts(150_000);
         wait_drained(500_000);
       end
 

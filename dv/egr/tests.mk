@@ -16,3 +16,5 @@ SEEDS_tb_queue_mgr := 1 2
 DUT_tb_queue_mgr := mtn_queue_mgr
 SEEDS_tb_egress_resets_multi := 1 2 3
 DUT_tb_egress_resets_multi := mtn_egress
+SEEDS_tb_egress_express := 1 2
+DUT_tb_egress_express := mtn_egress
