@@ -303,9 +303,11 @@ cycles that it leaves, and from the other register in the cycles that both
 leave. A register takes the next frame in the cycle in which its last copy
 leaves. A frame of a 1 Gb/s express lane, or of a preemptable or host lane,
 is taken into the admission register only when its register is empty or
-sends its last copy in that cycle, and not while the frame leaving
-admission in that cycle goes to the same register. It therefore moves on at
-the next admission and never holds a frame of a higher kind back.
+sends its last copy in that cycle. While the frame leaving admission in that
+cycle goes to the same register, it is taken only if that frame has at most
+two copies left by recovery and no register ahead of its own holds a frame.
+It therefore moves on at the next admission and never holds a frame of a
+higher kind back.
 
 A 10 Gb/s express frame waits at most for the frame in the admission
 register (2 cycles) and for the copies of the other 10 Gb/s express frame
