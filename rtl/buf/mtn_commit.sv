@@ -537,14 +537,11 @@ module mtn_commit
   assign done_express = (done.lane != LANE_IDX_W'(HOST_LANE)) && !done.lane[0] && !done_fast;
   assign staged_ready = done_fast ? fast_room : (done_express ? express_room : other_room);
   // A frame of a 1G express lane or of another lane is loaded only when its
-  // enqueue register will be free, and not while the frame that leaves
-  // admission in this cycle goes to the same register, so it never holds the
-  // admission register against an express frame of a 10G port.
+  // enqueue register will be free for it, so it never holds the admission
+  // register against an express frame of a 10G port.
   assign a_fast       = fast_valid;
-  assign a_express    = !fast_valid && express_valid && express_enqueue_room &&
-      !(a_move && a_express_q);
-  assign a_other      = !fast_valid && !a_express && other_valid && other_enqueue_room &&
-      !(a_move && !a_fast_q && !a_express_q);
+  assign a_express    = !fast_valid && express_valid && express_enqueue_room;
+  assign a_other      = !fast_valid && !a_express && other_valid && other_enqueue_room;
   assign a_load       = (a_fast || a_express || a_other) && (!a_valid_q || a_move);
 
   mtn_sync_fifo #(

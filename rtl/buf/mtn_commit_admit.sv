@@ -105,8 +105,6 @@ module mtn_commit_admit
   assign fast_free = !fast_valid_q || fast_last;
   assign express_free = !express_valid_q || (express_last && !fast_valid_q);
   assign other_free = !other_valid_q || (other_last && !fast_valid_q && !express_valid_q);
-  assign express_room_o = express_free;
-  assign other_room_o = other_free;
 
   always_comb begin
     if (fast_valid_q) begin
@@ -264,6 +262,21 @@ module mtn_commit_admit
 
   logic a_keep;
   assign a_keep = a_move && !dropped;
+
+  // A frame that leaves admission in this cycle for the same register frees
+  // it in time for the next admission only with at most two copies and no
+  // register ahead of it busy. The loaded frame would otherwise wait in the
+  // admission register and hold back an express frame of a 10G port. The
+  // copies left by recovery bound the copies kept, and they come from flops,
+  // so the room stays off the admission path.
+  logic express_soon;
+  logic other_soon;
+
+  assign express_soon = !(a_move && a_express_i && ((a_kept_i > 4'd2) || fast_valid_q));
+  assign other_soon = !(a_move && !a_fast_i && !a_express_i &&
+                        ((a_kept_i > 4'd2) || fast_valid_q || express_valid_q));
+  assign express_room_o = express_free && express_soon;
+  assign other_room_o = other_free && other_soon;
 
   logic unused_fields;
   assign unused_fields = ^{cfg_i.cell_pool, cfg_i.cell_reserve, rec.complete, rec.has_dec,
