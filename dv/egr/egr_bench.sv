@@ -1055,23 +1055,21 @@ module egr_bench #(
   task automatic check_express_starts(longint unsigned stop_cycle);
     longint unsigned selected_at[NUM_LANES];
     bit waiting[NUM_LANES];
-    int unsigned pending[NUM_LANES];
-    longint unsigned first_read_at[NUM_LANES];
+    longint unsigned pending[NUM_LANES][$];  // first-cell read of each pending copy
     longint unsigned record_at[NUM_LANES];
     longint unsigned worst = 0;
     int unsigned samples = 0;
     int unsigned held_starts = 0;
     foreach (waiting[l]) begin
       waiting[l] = 1'b0;
-      pending[l] = 0;
-      first_read_at[l] = 0;
       record_at[l] = 0;
     end
     while (cycle < stop_cycle) begin
       @(posedge clk);
       for (int p = 0; p < NUM_LINE; p++) begin
-        if (txrec_valid[p] && txrec_ready[p] && !txrec[p].preempt && pending[2*p] != 0) begin
-          pending[2*p]--;
+        if (txrec_valid[p] && txrec_ready[p] && !txrec[p].preempt && pending[2*p].size() != 0)
+        begin
+          void'(pending[2*p].pop_front());
           record_at[2*p] = cycle;
         end
       end
@@ -1084,20 +1082,19 @@ module egr_bench #(
         lane = int'(rd_req_lane);
         start_waits = 1'b0;
         for (int l = 0; l < 2 * NUM_GMII; l += 2) begin
-          if (waiting[l] && cycle - selected_at[l] >= PENDING_MARGIN && pending[l] == 0 &&
+          if (waiting[l] && cycle - selected_at[l] >= PENDING_MARGIN && pending[l].size() == 0 &&
               cycle - record_at[l] >= PENDING_MARGIN)
             start_waits = 1'b1;
         end
-        if (lane / 2 >= NUM_GMII && pending[lane] != 0 &&
-            cycle - first_read_at[lane] >= PENDING_MARGIN) begin
+        if (lane / 2 >= NUM_GMII && pending[lane].size() != 0 &&
+            cycle - pending[lane][0] >= PENDING_MARGIN) begin
           if (start_waits)
             fail($sformatf(
                      "lane %0d started a copy with %0d pending ahead of a waiting 1 Gb/s express start",
-                     lane, pending[lane]));
+                     lane, pending[lane].size()));
           else held_starts++;
         end
-        pending[lane]++;
-        first_read_at[lane] = cycle;
+        pending[lane].push_back(cycle);
       end
       if (rd_req_valid && waiting[int'(rd_req_lane)]) begin
         longint unsigned wait_cycles;
