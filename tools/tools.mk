@@ -19,6 +19,12 @@ sim_run = $(SIM) sim --threads $(SIM_THREADS) --build-threads $(SIM_THREADS) -F 
 # $(call sim_lint,FILELIST,TOP)
 sim_lint = $(SIM) sim -F $(1) --top $(2) --lint-only
 
+# A log line that the simulator writes only for a check that failed while
+# the test ran ($error, $fatal or an assertion). The simulator exits 1 for a
+# missing file or a compile error as well, so the exit status alone does not
+# show that a test ran.
+SIM_RUN_FAILURE := ^ +Time: [0-9]+ +Scope:
+
 # $(call syn_lint,FILELIST,TOP,LOG)
 syn_lint = $(SYN) lint --top $(2) --rules chip --no-latches --blackbox mtn_clock_gate -F $(1) > $(3) 2>&1
 
