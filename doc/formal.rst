@@ -123,11 +123,8 @@ that run, because two gate engine files then in the tree used identifiers
 before their declaration, so the target failed. Its time is from a rerun of
 that proof alone, with two eqy jobs, once they elaborated again, and the
 time of M62, added to the table later, from a run of that proof alone with
-one eqy job. The miter of M50, also added later, gave no answer within its 15
-minutes (see ``doc/known_issues.rst``), so ``make formal`` fails while it is
-listed. With four
-jobs the M44 proof was the longest path. A run with four jobs has not been
-measured. M44 has since left the mutant table, because the counter loop of
+one eqy job. With four jobs the M44 proof was the longest path. A run with
+four jobs has not been measured. M44 has since left the mutant table, because the counter loop of
 sequence recovery moved to a file of its own (``mtn_frer_counters``), and
 its proof is no longer run. The time of M90, drawn over that file, is from a
 run of its proof alone with two eqy jobs.
@@ -339,14 +336,16 @@ its own files from ``dv/`` and the mutant from ``build/mutants/<id>/`` below
 that folder. An eqy script passes only when eqy exits 0 and reports the
 designs equivalent. A SymbiYosys miter (``.sby``), used where the two sides
 differ only in outputs that the specification leaves undefined, passes only
-when sby exits 0 with a pass. A SymbiYosys harness of the design alone
-(``dv/mutants/equivalent/M61.sby``) proved M61 on the tx tracker before its
-split, by showing that the mutated line takes the value of the original in
-every reachable state under the specification's input rules. It no longer
-elaborates, so M61 is not listed and is not run. A row whose proof or mutant line is missing
+when sby exits 0 with a pass. A row whose proof or mutant line is missing
 fails. Rows added to the table are picked up at the next run, and
 ``dv/mutants/equivalent/README.rst`` gives the reason and size of each
 proof.
+
+M50 and M61 are not proved. M50 is waived and M61 is listed in
+``dv/known_failures.txt``. Their bounded miters (``M50.sby``, ``M61.sby``)
+are kept in ``dv/mutants/equivalent/`` but are not listed, because neither
+proves its mutant within the time ``make formal`` gives a proof. The
+folder's README gives what each reached.
 
 What is not covered
 -------------------
