@@ -123,8 +123,8 @@ module M50_read
   // also stay low in such a cycle, so the run covers any slot pattern. The
   // link of a request is due three cycles later, with word 0. A cell is
   // taken only in phase 3, where the write-slot decision falls (Store, Write
-  // side), and only from a free list that offers one. This is assumed, not
-  // shown for the write side. Cells are named within the buffer, and every
+  // side), and only from a free list that offers one, as M50_write.sby
+  // shows for the write side. Cells are named within the buffer, and every
   // other input is free.
   logic       started_q = 1'b0;
   logic [2:0] due_q;
