@@ -36,31 +36,32 @@ Features not built
   the longer coverage runs already wait in ``make regress``, so a further
   cut needs shorter top-level tests or a faster coverage build.
 * The express latency budget of the egress specification, with every lane
-  of the switch loaded, sums to 480 ns at 10 Gb/s against 500 ns and to
-  2,446 ns at 1 Gb/s against 2 us. At 1 Gb/s the preemptable tail that
-  cannot be fragmented takes 1,176 ns, and a 1 Gb/s express start can wait
-  711 ns for read slots behind the 10 Gb/s lanes and each other 1 Gb/s lane.
-  The runs measure at most 1,118 ns at 1 Gb/s. The review of the round
-  (RR-1, RR-8 and RR-9 of ``doc/design_review.rst``) also finds waits the
-  budget leaves out: a second write round for two-cell frames on aligned 1G
-  ports, a backlog of multicast express frames at enqueue (about 80 ns at
-  10G) and the selection round robin across ports (about 25 ns).
-* The read slots do not follow the plan's strict order of urgent 10 Gb/s
-  lanes ahead of 10 Gb/s express starts. Urgent lanes and express starts of
-  one speed share one round robin, because with the strict order urgent
-  lanes refilling their FIFOs could hold a 10 Gb/s express start for about
-  20 read slots, which leaves no budget for the 0.5 us target.
+  of the switch loaded, sums to 498.8 ns at 10 Gb/s against 500 ns, which
+  leaves no margin, and to 2,869 ns at 1 Gb/s against 2 us. At 1 Gb/s the
+  preemptable tail that cannot be fragmented takes 1,176 ns, and the waits
+  that grow with the number of 1 Gb/s express lanes (two write rounds for
+  two-cell frames, one frame per other express lane at enqueue, the read
+  start) take 1,350 ns. Closing it needs the tail to overlap the path, for
+  example a cut requested at selection. The runs measure at most 1,041 ns
+  at 1 Gb/s and 423.9 ns at 10 Gb/s.
+* 1 Gb/s express starts share one round robin with 1 Gb/s urgent lanes,
+  because ranking them first could hold the third cell of a 1 Gb/s start
+  burst past the two cells in its FIFO. 10 Gb/s express starts rank above
+  urgent 10 Gb/s lanes, as the plan orders them.
 * Express latency with only preemptable traffic competing meets its target
   in ``tb_perf_latency`` with ``addFragSize`` 0. At ``addFragSize`` 3
   the MAC's share alone exceeds the 2 us target at 1 Gb/s (2.22 us measured
   by ``tb_mac_merge_gmii``), which follows from the standard's larger
   minimum fragment.
-* Timing at the slow corner with every unit in (``make synth``): the cell
-  switch meets the core clock in the fifth run (+13 ps on ideal clocks, +9
-  ps by the estimate of the layout). The drive bridge misses: its last run
-  left 56 failing core endpoints, worst -220 ps, in the flow meter (47) and
-  the port gate timelines (9), and misses by 48 ps by the estimate. The
-  same meter meets in the cell switch and alone. See ``doc/timing.rst``.
+* Timing at the slow corner with every unit in (``make synth``): the drive
+  bridge meets the core clock by 31 ps on ideal clocks and 306 ps by the
+  estimate of the layout, with synthesis aimed at 90% of the period. The
+  cell switch misses (83 core endpoints, worst -197 ps on ideal clocks, 63
+  ps by the estimate), in commit admission (-197 ps), the port gate
+  remainder units (-163 ps), the port gate step (-83 ps) and the meter (-58
+  ps, before its overflow change). That run was made before this round's
+  lane crossing, stream gate and latency changes, and the cell switch has
+  not been synthesized since. See ``doc/timing.rst``.
 Failing tests
 =============
 
@@ -69,12 +70,6 @@ Each of these is in ``dv/known_failures.txt``.
 * ``tb_perf_tsn_1518`` (seed 1, full size in ``make perf``): 551.5 ns at
   10 Gb/s before the read slots were ranked by speed. With a tenth of the
   frames it passes at 247.3 ns, and the full run has not been repeated.
-* ``tb_store_arbiter`` (seed 2), ``tb_store_congestion`` (1),
-  ``tb_store_core_reset`` (1, 2), ``tb_store_rate1518`` (1), ``tb_store_rate64``
-  (2) and ``tb_store_rate65`` (1): the ``StepBeforePlaced`` assertion of the
-  shared stream gate engine fires in the store bench. These runs passed before
-  the stream gates moved to one engine, so this is a regression of that
-  change, found by the CI run and not yet traced.
 * Coverage below 90% in ``make ci`` (see above), listed as
   ``coverage.<variant>.<lines|branches>`` so that the target reports the
   miss and fails only on a build, a run or a count that fails.
@@ -92,7 +87,17 @@ Time and crossings
 * The pulse synchronizer can lose a pulse, or add one, when one side alone is
   reset.
 * The crossing FIFOs are flop arrays, because the platform has no two-clock
-  macro. Synthesis attributes about a third of the gates to them.
+  macro. The lanes keep their depth in one core-side RAM per port and
+  direction and cross through 4 (1G) or 8 (10G) words, but the store's rx
+  staging FIFOs still hold the 64-bit side field on every word (about 33 k
+  flops), and the 64 side wires still run from the read engine to every
+  port.
+* An rx reset drops the complete frames in the store's staging FIFOs of
+  both lanes and counts them as port-reset drops.
+* If the two rx lanes of a port saw their crossing flush in different
+  cycles (which only silicon can do), the port could give two flush pulses,
+  and a frame being delivered on the other lane would be dropped as a
+  port-reset drop.
 * The time replica runs about 0.3 line periods ahead of the master on
   average. A synchronizer that resolves late in silicon adds a line period
   to a snapshot's age, which simulation does not model.
@@ -113,10 +118,9 @@ MAC
 
 * A frame cut by a core reset while in its padding or FCS leaves as a good
   frame with no record, because the core has forgotten it.
-* A received PAUSE can take effect one frame late, because the tag editor may
-  already hold the next copy's first words.
-* An XGMII frame that starts on lane 4 is stamped with the column time, 3.2 ns
-  early, which is inside the one-period bound.
+* A frame whose lane overflows in the few line clocks between a core reset
+  and its write side leaving service counts as an overflow as well as a
+  not-ready drop after the reset.
 * Link fault detection is simplified: one fault ordered set raises the fault
   and 128 columns without one clear it.
 * An rx reset in mid-frame on GMII counts the rest of the frame as one
@@ -250,35 +254,30 @@ Gates and scheduler
 * A copy selected while its port's gates are disabled carries no latest
   start and is found stale only by its gate generation, which wraps after
   32,767 accepted changes.
-* A write of ``ADMIN_GATE_STATES`` while no list runs, or setting
-  ``GATE_CONTROL.ENABLE``, closes a class without a new gate change
-  generation, so a copy already selected without a latest start or with the
-  saturated bound can still start with its class closed (RR-4). Found by
-  reading, not shown by a test.
-* A 10G port left on the reset lane map sends best-effort traffic as
-  express, and its express starts can hold a 1G express start past D_e
-  (RR-2).
+* An admin close (a write of ``ADMIN_GATE_STATES`` while no list runs, or
+  setting ``GATE_CONTROL.ENABLE``) keeps the class open until 1,000 ns after
+  its own generation advance, which can wait up to about 660 cycles behind a
+  change request or an earlier admin close. A copy of that class that MAC tx
+  started just before the new generation reached it, with no latest start or
+  the saturated one, can still be on the wire after the close (LR-14).
 * ``TX_OVERRUN`` at 10G takes the end of a fragmented copy as ``frag_end``
-  plus a fixed 13 ns, up to 6 ns off the last FCS byte (RR-10). The read-wait
-  table of the egress specification is one slot short for urgent
-  preemptable lanes at 10G and two at 1G (RR-11).
-* A copy with the saturated latest start that PAUSE refreshes hold for about
-  3 s passes the latest start check, which compares the seconds modulo 4
-  (RR-12).
+  plus a fixed 13 ns, up to 6 ns off the last FCS byte (RR-10). No MAC bench
+  checks ``frag_end`` yet.
 * A larger ``HOLD_ADVANCE`` written while a list runs leaves the too-long
-  rule on stale hold-free windows (RR-13), and the specification gives two
-  outcomes for a copy flagged too long while the statistics input is not
-  ready when a change request comes (RR-14).
+  rule on stale hold-free windows, so a head copy is neither sent nor
+  dropped until the next change (RR-13). A smaller one has the same fault
+  the other way.
+* A change accepted while the advanced hold depends on entries beyond the
+  first in the lookahead drops ``hold`` for up to 8 cycles, until the
+  lookahead refills (``tb_sched`` seed 14 on an earlier bench, not traced).
+* After a time step of about 1.7 x 10^9 s, a change requested right away
+  gave a ``remain`` of 1,068,434 ns where the close was 20,593 ns ahead, the
+  unsafe direction (``tb_sched`` seed 8, a seed outside CI, not traced).
+* ``hold_remain`` read 151 ns below its rule once, in ``tb_gate_engine``
+  seed 2 with its directed part shifted by 27,270 ns (not traced).
 * The specification gives no cycle figure for the event of a too-long drop
   or for the settling of a returned copy's flag. The scheduler testbench
   assumes 4 and 3 cycles.
-* Two failures were seen once with random sequences other than those of
-  the fixed seeds, when an extra testbench process shifted them: a class 3
-  copy of ``tb_sched_change`` (seed 1) on the wire from 1000182109 to
-  1000193381 ns with its gate closed at 1000192746 ns, so it ended after its
-  close, and 8 errors of the saturated latest start case of ``tb_sched``
-  (seed 2). Neither has been traced. Neither shows on the seeds that the
-  tests run, and ``tb_sched_change`` seeds 3 to 8 also pass.
 * The split of the tx tracker into its returned-copy store and its overrun
   stage, and of sequence recovery into its counters, was checked by the
   unit and top-level tests and the formal runs only. An equivalence proof of
@@ -319,8 +318,6 @@ Frame replication and elimination
 * A sweep visit tests a record against the tick current at the visit, so a
   tick that comes while a sweep runs is seen by the records visited after
   it, one sweep early. The unit test keeps ticks far apart from sweeps.
-* The latent period compare added to the recovery update stage has not been
-  timed by synthesis since it was added.
 * Individual recovery has two records per stream, one for the configured
   ingress port and one for every other port.
 * The host port, like the MAC tag editor, looks for the R-tag only at byte
@@ -425,10 +422,9 @@ Formal proofs
   tagless frames are not proved.
 * The RAM form of the single-clock FIFO and every mid-traffic reset are
   checked in simulation only.
-* The SymbiYosys miter of M50 did not finish within the 15 minutes that
-  ``make formal`` gives a proof. After 14 minutes its model was still being
-  converted for the solver, so ``make formal`` fails while M50 is listed in
-  ``dv/mutants/equivalent.tsv``.
+* The crossing FIFO proof at 8 words, the depth of the 10G lane crossings
+  and the sideband FIFOs, runs in ``make regress`` only (60 steps, about
+  7 CPU-minutes). ``make formal`` proves the 4-word depth of the 1G lanes.
 
 Mutants
 -------
@@ -445,18 +441,26 @@ scheduler files that had no row (``--seed third-draw``), M90 over the files
 split from the tx tracker and sequence recovery (``--seed split-draw``), and
 M91 over the commit admission file (``--seed commit-draw``).
 
-* M50 (``rd_req_i`` raised in every read slot), waived before because eqy
-  could not prove it and its miter did not finish, is now killed by
-  ``tb_store_arbiter`` (seed 2), whose write-slot order check grew with the
-  express-first write slots, so its waiver is withdrawn. The miter stays in
-  ``dv/mutants/equivalent/`` but is not run.
+* M50 (``rd_req_i`` raised in every read slot) survives ``tb_store_arbiter``
+  and is waived again. The kill counted before came from a listed assertion
+  failure at start-up, which tested nothing. A miter of the buffer manager
+  bounded at 14 cycles (``dv/mutants/equivalent/M50.sby``) finds the link
+  equal at every word 0 and the free head equal in every phase 3, and the
+  write side is proved to read the free list only in phase 3. The bounded
+  run is not a proof, and ``make formal`` does not run it. A check at the
+  store's ports would have to test values the specification leaves
+  undefined.
 * M17 stays waived. eqy cannot prove it, because its two sides differ only
   while ``stage_count_q`` is 3, which no run from reset reaches, and eqy
   starts the mutated side from any state.
-* M61 survives and is listed in ``dv/known_failures.txt``. Its SymbiYosys
-  harness with a model of the MAC's tx records proved it on the tracker as
-  it was, but it was written before the tracker's split and its per-class
-  returned copies and no longer elaborates, so it is not run.
+* M61 survives and is listed in ``dv/known_failures.txt``. Its harness no
+  longer elaborated on the split tracker and has been replaced by a miter of
+  the split tracker and its mutated copy with a model of the MAC's tx
+  records (``dv/mutants/equivalent/M61.sby``), which did not reach step 6 of
+  12 in 10 minutes.
+* A mutant listed in ``dv/mutants/equivalent.tsv`` counts as proved in
+  ``make mutants`` when its proof file is present. The proof itself runs in
+  ``make formal``, which is part of the same CI run.
 * M62 and M90 are proved with eqy. M84 is proved at one port of each kind
   with the bridge's table sizes, not at the size of the cell switch.
 * Eleven rows have left the table because rewrites removed their lines,
