@@ -288,8 +288,7 @@ The changes planned for timing closure (lane FIFO depth in core-domain RAM,
 write and read slots ranked by speed, express copies first at enqueue, run
 tables for admission, one shared stream gate engine, backpressure on the
 statistics input, oversize frames) were read by one reviewer in the same
-way. CR-2 to CR-5 are fixed. CR-1 belongs to the lane FIFO change, which
-is not built yet, and ``doc/known_issues.rst`` lists it.
+way. CR-1 to CR-5 are fixed.
 
 .. list-table::
    :header-rows: 1
@@ -305,12 +304,17 @@ is not built yet, and ``doc/known_issues.rst`` lists it.
        core-side RAM FIFO behind it, so the MAC joins the rest of one copy
        to the next copy's sideband and sends it with a good FCS.
      - high
-     - The core-side FIFO and the sideband queue are flushed by the same
-       reset handshake, credits are reloaded after it, and the scheduler
-       skips the port until its lost copies are counted. The lane FIFOs are
-       still flop arrays with no core-side RAM FIFO, so this applies when
-       that change is built.
-     - not built
+     - Fixed: the rx lanes cross through shallow data and sideband FIFOs
+       into one core-side RAM per port, which the rx and core reset
+       handshakes empty, rx back to the last frame boundary. The tx lanes
+       keep their depth in a core-side RAM FIFO behind a shallow crossing
+       and a sideband FIFO, which are emptied while any crossing FIFO of the
+       port's tx lanes is out of service. Credits reload only after the
+       flush, and the egress side skips the port until its walk ends.
+     - ``tb_mac_gmii`` and ``tb_mac_xgmii`` (rx, tx and core resets with the
+       lane paths full, an access in the first cycle of service),
+       ``tb_top_reset_lanes``, ``tb_top_reset_port``, ``tb_top_reset_core``,
+       ``tb_top_reset_alltx``
    * - CR-2
      - The 10G express latency budget left out the 1G express lanes served
        ahead of a 10G one at the write side, the second burst slot, the
@@ -353,10 +357,11 @@ is not built yet, and ``doc/known_issues.rst`` lists it.
        ingress SFD time, with each gate's last change time and previous
        state kept. The judgement is exact when every entry lasts at least
        20 us (see RR-5 and RR-6).
-     - ``tb_psfp`` (frames with their SFD next to a stream gate change,
-       sent soon after their end and after the longest commit wait),
-       ``tb_top_psfp_change`` (frames ending just inside and just outside a
-       20 us window, idle and under load)
+     - ``tb_psfp`` (frames with their SFD next to a stream gate change, sent
+       soon after their end and after the longest commit wait),
+       ``tb_top_psfp_change``, ``tb_top_psfp_window`` (outcome and internal
+       priority of each edge frame seen in the egress queues, idle and under
+       load)
 
 Findings of the admission and latency round
 ===========================================
@@ -430,8 +435,8 @@ speed, commit, path bounds and the latency budget, the gate change
 generation, saturated latest starts, ``hold_remain``, the too-long rules,
 the per-class returned copies, ``TX_OVERRUN`` and the shared stream gate
 engine) was read by one reviewer with the requirements and the plan only.
-RR-3 is fixed. ``doc/known_issues.rst`` lists each of the others, and no
-test covers them.
+RR-1 is fixed in part, RR-5, RR-10 and RR-13 are open and listed in
+``doc/known_issues.rst``, and the others are fixed.
 
 .. list-table::
    :header-rows: 1
@@ -448,18 +453,20 @@ test covers them.
        (D_e 800 ns) and a 123-byte preemptable tail. A two-cell frame on
        aligned 1G ports waits a second write round as well.
      - high
-     - Rank every express start ahead of urgent lanes, with a higher 10G
-       low-water mark, and count two-cell frames in the write-slot term.
-     - none
+     - Partly fixed: 10G express starts rank above urgent 10G lanes, and the
+       write-slot term counts two-cell frames (5 and 34 slots). The 1G
+       budget still misses (2,869 ns).
+     - ``tb_egress_underrun``, ``tb_perf_latency``, ``tb_perf_tsn_1518``
+       (full size)
    * - RR-2
      - D_e at 1G assumes one express copy per lane. A 10G port left on the
        reset lane map sends best-effort 64-byte frames as express, and its
        starts hold a 1G express start for about 75 slots (918 ns against
        800 ns), so best-effort load delays a scheduled frame.
      - medium
-     - Give a lane the express-start rank only while its pending FIFO is
-       empty.
-     - none
+     - Fixed: an express lane takes the start rank only while its pending
+       FIFO is empty. LR-1 shows a fault of this fix.
+     - ``tb_egress_express``
    * - RR-3
      - A copy selected in the cycle after an acceptance carries the new
        generation, but the tx domain still holds the old one for up to 200
@@ -478,9 +485,10 @@ test covers them.
        copy already selected (without a latest start, or with the saturated
        bound) starts with its class closed.
      - medium
-     - Advance the generation on those writes, at most once every 300
-       cycles.
-     - none
+     - Fixed: an admin close waits for a generation advance and closes the
+       class 1,000 ns after the new generation shows.
+     - ``tb_gate_engine`` (admin closes), ``tb_sched`` (admin close of a
+       held copy), ``tb_top_gate_admin``
    * - RR-5
      - A preemptable ingress frame held by express frames or a hold of the
        sender reaches policing over 20 us after its SFD, so it is judged by
@@ -493,31 +501,38 @@ test covers them.
        gate just before an entry end, so a frame sees two changes and is
        judged by the wrong state.
      - medium
-     - Skip entries that Tc would cut below 20 us, and keep the last change
-       before each step for frames of the old epoch.
-     - none
+     - Fixed: an old entry of 20 us or more that Tc would cut below 20 us is
+       skipped when it starts after the acceptance, and each gate keeps its
+       state at the last step edge for frames of the old epoch.
+     - ``tb_psfp`` (a change 10 us into a 30 us entry, a step to 300 ns
+       before an entry end, old-epoch frames after every step)
    * - RR-7
      - Twelve or more stream gates with 32 ns entries need more than one
        refill a cycle, so placements, acceptances and table commands of the
        shared engine never run.
      - medium
-     - Refuse stream gate entries under 128 ns and reserve engine cycles
-       for placements and acceptances.
-     - none
+     - Fixed: entries and cycles under 128 ns are refused, and one engine
+       cycle in eight goes to placements, acceptances and table reads when
+       one asks.
+     - ``tb_psfp`` (lists under 128 ns refused, every gate at 128 ns entries
+       with oper reads, an acceptance and steps forward and back)
    * - RR-8
      - Eight multicast 1G express frames of nine copies each end in
        consecutive write slots ahead of a 10G express frame, which then
        waits about 53 cycles at enqueue instead of the 24 budgeted.
      - medium
-     - Bound the wait by every staged express frame and budget it, or let
-       another queue's express copy pass the backlog.
-     - none
+     - Fixed: 10G express frames have their own staging FIFO and enqueue
+       register ahead of 1G express frames (14 cycles). The 1G wait of 94
+       cycles is budgeted.
+     - ``tb_store_rate64``, ``tb_store_rate65``, ``tb_store_rate1518``,
+       ``tb_store_frer``, ``tb_top_express``
    * - RR-9
      - The selection round robin across ports can add up to nine cycles to
        a 10G express selection, about 25 ns beyond the budget.
      - low
-     - Add the round robin to the selection term.
-     - none
+     - Fixed: selection serves 10G express lanes first (1 cycle). The 1G
+       term is 11 cycles.
+     - ``tb_sched``, ``tb_perf_latency``
    * - RR-10
      - ``TX_OVERRUN`` at 10G adds a fixed 13 ns to ``frag_end`` where the
        last FCS byte ends 7 to 16 ns after it, so a copy 2 ns past its
@@ -529,15 +544,18 @@ test covers them.
      - The read-wait table gives 6 slots at 10G and 64 at 1G, but an urgent
        preemptable lane can wait 7 and 66.
      - low
-     - Give urgent lanes rows of their own.
-     - none
+     - Fixed: urgent lanes have rows of their own (9 slots at 10G, 66 at
+       1G).
+     - ``tb_egress_underrun``
    * - RR-12
      - A copy with the saturated latest start held by PAUSE refreshes for
        about 3 s passes the check of seconds modulo 4 and starts whatever
        its gate state.
      - low
-     - Age the lane's next copy at MAC tx, or compare more seconds bits.
-     - none
+     - Fixed: a port with a copy in flight past its latest start across a
+       second boundary gets a generation advance, so MAC tx finds the copy
+       late at any age.
+     - ``tb_sched`` (copy held past its latest start across seconds)
    * - RR-13
      - A larger ``HOLD_ADVANCE`` written while a list runs leaves the
        too-long rule on stale hold-free windows, so a head copy is neither
@@ -550,5 +568,7 @@ test covers them.
        meets a change request, and the specification both drops it and
        keeps it.
      - low
-     - State one rule.
-     - none
+     - Fixed: a too-long copy is dropped once it is taken into the drop
+       path, and judged again every cycle until then, so a change request
+       keeps it.
+     - ``tb_sched_held_drop``
