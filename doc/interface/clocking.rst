@@ -257,12 +257,21 @@ together take the place of one deep crossing FIFO:
 * a sideband ``mtn_async_fifo`` per lane of 8 entries, one ``tx_side_t``
   (the copy's ``tx_edit_t`` and latest start) per copy.
 
-The core writes a copy's words into the core-side FIFO. A word whose lane
-has nothing in the core-side FIFO and room in its crossing is written
-straight into the crossing, so the first words of a copy on an idle lane
-see the latency of the crossing alone. Otherwise the core-side FIFO passes
-the word on two core cycles after it was written, or later while the
-crossing is full. The two lanes share the RAM's one read a cycle in turn.
+The core writes a copy's words into the core-side FIFO. A lane's core-side
+FIFO is empty when its part of the RAM holds no word and no word read from
+the RAM is waiting to be written into the crossing (a read word is written
+in the cycle after its read). A word that finds its lane empty and room in
+its crossing is written straight into the crossing, so the first words of a
+copy on an idle lane see the latency of the crossing alone. Every other word
+goes into the RAM, and the core-side FIFO passes it on two core cycles after
+it was written, or later while the crossing is full. The two lanes share the
+RAM's one read a cycle in turn.
+
+Each lane's words enter its crossing in the order in which the core wrote
+them, each once. Note that a word written in the cycle after the read of the
+lane's last queued word finds the lane not empty, because that word has not
+yet reached the crossing, so it goes into the RAM behind it.
+
 The sideband of a copy is written into its lane's sideband FIFO in the
 cycle in which the copy's second word is written, and MAC tx takes it with
 that word. Eight entries are enough because a lane has at most 8 copies
