@@ -108,14 +108,17 @@ module mtn_tx_lanes
 
   // CORE-SIDE FIFO
   // Both lanes share one RAM, lane in the top address bit. The read engine
-  // writes at most one word a cycle for the whole port. A lane with nothing
-  // in the RAM writes straight into its crossing while that has room, so an
-  // idle lane adds no latency. count_q holds the words in the RAM and the
-  // one being read out of it.
+  // writes at most one word a cycle for the whole port. A lane whose FIFO is
+  // empty writes straight into its crossing while that has room, so an idle
+  // lane adds no latency. count_q holds the words in the RAM and the one in
+  // the read register, and a lane counts as empty only at zero. A word
+  // written in the cycle after the read of the last queued word would
+  // otherwise pass that word on its way to the crossing.
   logic          [1:0][  PTR_W-1:0] write_ptr_q;
   logic          [1:0][  PTR_W-1:0] read_ptr_q;
   logic          [1:0][COUNT_W-1:0] count_q;
   logic          [1:0]              bypass;
+  logic          [1:0]              cross_push;
   logic          [1:0]              to_ram;
   logic                             ram_write;
   logic                             ram_write_lane;
@@ -212,14 +215,13 @@ module mtn_tx_lanes
 
   // CROSSINGS
   for (genvar lane = 0; lane < 2; lane++) begin : g_lane
-    logic          cross_push;
     tx_lane_word_t cross_data;
     logic          side_push;
     tx_side_t      side_data;
     logic          read_second_q;
     logic          taken;
 
-    assign cross_push = in_service && (bypass[lane] || in_flight[lane]);
+    assign cross_push[lane] = in_service && (bypass[lane] || in_flight[lane]);
     assign cross_data = bypass[lane] ? tx_bare[lane] : ram_rdata;
     assign side_push = push[lane] && second_q[lane];
     assign side_data = '{
@@ -233,7 +235,7 @@ module mtn_tx_lanes
     ) u_words (
         .wr_clk_i   (clk_i),
         .wr_rst_ni  (rst_ni),
-        .wr_valid_i (cross_push),
+        .wr_valid_i (cross_push[lane]),
         .wr_data_i  (cross_data),
         .wr_ready_o (cross_ready[lane]),
         .wr_space_o (cross_space[lane]),
@@ -292,7 +294,7 @@ module mtn_tx_lanes
     end
 
     `MTN_ASSERT_NEVER(SecondWordIsFirst, side_push && tx_word_i[lane].sof, clk_i, rst_ni)
-    `MTN_ASSERT_NEVER(CrossingRefused, cross_push && !cross_ready[lane], clk_i, rst_ni)
+    `MTN_ASSERT_NEVER(CrossingRefused, cross_push[lane] && !cross_ready[lane], clk_i, rst_ni)
     `MTN_ASSERT_NEVER(SideRefused, side_push && (side_space[lane] == '0), clk_i, rst_ni)
   end
 
@@ -311,6 +313,56 @@ module mtn_tx_lanes
   end
 
   `MTN_ASSERT_NEVER(CreditsOverrun, in_service && (|overrun), clk_i, rst_ni)
+
+  // WORD ORDER
+  // Each word taken from the core gets a ticket of its lane, which follows
+  // it through a shadow of the RAM or through the bypass. The crossing must
+  // take the tickets of a lane in order, with none lost or repeated.
+  localparam int unsigned TICKET_W = 8;
+
+  logic [         1:0][TICKET_W-1:0] next_ticket_q;  // ticket of the next word taken
+  logic [         1:0][TICKET_W-1:0] expect_ticket_q;  // ticket due at the crossing
+  logic [         1:0][TICKET_W-1:0] cross_ticket;
+  logic [         1:0]               out_of_order;
+  logic [TICKET_W-1:0]               read_ticket_q;
+  logic [TICKET_W-1:0]               ticket_ram                                      [RAM_DEPTH];
+
+  always_ff @(posedge clk_i) begin
+    if (ram_write) begin
+      ticket_ram[{ram_write_lane, write_ptr_q[ram_write_lane]}] <= next_ticket_q[ram_write_lane];
+    end
+    if (ram_read) begin
+      read_ticket_q <= ticket_ram[{ram_read_lane, read_ptr_q[ram_read_lane]}];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_ticket_q   <= '0;
+      expect_ticket_q <= '0;
+    end else if (!in_service) begin
+      next_ticket_q   <= '0;
+      expect_ticket_q <= '0;
+    end else begin
+      for (int lane = 0; lane < 2; lane++) begin
+        if (push[lane]) begin
+          next_ticket_q[lane] <= next_ticket_q[lane] + 1'b1;
+        end
+        if (cross_push[lane]) begin
+          expect_ticket_q[lane] <= expect_ticket_q[lane] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      cross_ticket[lane] = bypass[lane] ? next_ticket_q[lane] : read_ticket_q;
+      out_of_order[lane] = cross_push[lane] && (cross_ticket[lane] != expect_ticket_q[lane]);
+    end
+  end
+
+  `MTN_ASSERT_NEVER(WordOutOfOrder, |out_of_order, clk_i, rst_ni)
 `endif
   `MTN_ASSERT(FlushOneCycle, tx_flush_o |=> !tx_flush_o, clk_i, rst_ni)
   `MTN_COVER(BothLanesRead, can_read[0] && can_read[1], clk_i, rst_ni)
