@@ -1080,6 +1080,11 @@ above. Both run on three seeds from a random register state of
        sent back to back
      - start-to-start time equals line rate within one line cycle, every gap
        12 (GMII) or 9 to 15 bytes (XGMII)
+   * - on each tx lane, a word written in the cycle after the core-side FIFO
+       reads the lane's last queued word, once in the middle of a 1,000-byte
+       copy and once as the first word of the next copy
+     - the word is taken in that cycle, every copy leaves whole and in
+       order, words enter the crossing in order
    * - every VLAN and R-tag operation on untagged, tagged and R-tagged
        frames, and a 60-byte frame that loses its tag
      - bytes on the wire equal the model, FCS, tx record and egress timestamp

@@ -1117,6 +1117,47 @@ module mac_bench #(
     tx_run(sizes);
   endtask
 
+  // WORD AFTER THE LAST RAM READ
+  // A lane's next word is written in the cycle after the core-side FIFO has
+  // read the lane's last queued word, while that word is still in the RAM's
+  // read register. It must leave behind that word. This is done on each lane
+  // for a word in the middle of a copy and for the first word of the next.
+  task automatic wait_last_ram_read(int unsigned lane);
+    for (int cycle = 0; cycle < 20000; cycle++) begin
+      @(negedge clk);
+      if (dut.u_tx_lanes.ram_read && dut.u_tx_lanes.ram_read_lane == 1'(lane) &&
+          !dut.u_tx_lanes.to_ram[lane] &&
+          dut.u_tx_lanes.write_ptr_q[lane] == dut.u_tx_lanes.read_ptr_q[lane] + 1'b1)
+        return;
+    end
+    fail("last read: the core-side FIFO never read its last word");
+  endtask
+
+  task automatic scenario_tx_last_read();
+    int unsigned hits;
+    hits = 0;
+    keep_edit = '0;
+    for (int lane = 0; lane < 2; lane++) begin
+      for (int boundary = 0; boundary < 2; boundary++) begin
+        send_tx(make_frame(1000, 16'h0800), keep_edit, 1'(lane));
+        if (boundary) begin
+          while (tx_queue[lane].size() > 0) @(negedge clk);
+        end else begin
+          while (tx_queue[lane].size() > 12) @(negedge clk);
+          tx_feed_enable = 0;
+        end
+        wait_last_ram_read(lane);
+        if (boundary) send_tx(make_frame(200, 16'h0800), keep_edit, 1'(lane));
+        tx_feed_enable = 1;
+        @(negedge clk);
+        if (tx_valid[lane] && tx_ready[lane] && dut.u_tx_lanes.in_flight[lane]) hits++;
+        wait_tx_done();
+      end
+    end
+    if (hits != 4)
+      fail($sformatf("last read: %0d of 4 words written in the cycle after the read", hits));
+  endtask
+
   task automatic scenario_rx_overflow();
     int unsigned sent;
     logic [31:0] overflow;
@@ -2552,6 +2593,8 @@ module mac_bench #(
     scenario_tx_basic();
     $display("%s: tx back to back", NAME);
     scenario_tx_back_to_back();
+    $display("%s: word after the last RAM read", NAME);
+    scenario_tx_last_read();
     $display("%s: tag edits", NAME);
     scenario_tag_edits();
     check_counters("after tag edits");
