@@ -1093,8 +1093,8 @@ above. Both run on three seeds from a random register state of
        releases at once
    * - PAUSE received 300 ns before the end of a 1,500-byte copy, with the
        next copy's first words already in the tag editor
-     - the next copy starts no earlier than the PAUSE time less 200 ns, and
-       within 400 ns after it
+     - the next copy starts no earlier than the wire time of the PAUSE
+       frame's last FCS byte plus the PAUSE time, and within 400 ns after it
    * - buffer use crossing the thresholds
      - no PAUSE below XOFF, XOFF content, refresh at half the quanta, XON at
        the XON threshold

@@ -1485,6 +1485,9 @@ module mac_bench #(
   task automatic scenario_pause_editor();
     realtime pause_end;
     realtime pause_time;
+    realtime frame_end;
+    bytes_t pause_bytes;
+    int pause_mark;
     int unsigned quanta;
     quanta = XGMII ? 400 : 60;
     pause_time = quanta * 512 * 1ns / (XGMII ? 10 : 1);
@@ -1498,14 +1501,23 @@ module mac_bench #(
     // just past the reaction time before the end of the first copy, by which
     // time the editor holds the next copy's first two words.
     #((1512 - 72) * 8 * 1ns / (XGMII ? 10 : 1) - (XGMII ? 80ns : 300ns));
-    send_rx(pause_frame(48'h02_AA_BB_CC_DD_EE, 16'(quanta)), SEND_PAUSE);
+    pause_bytes = pause_frame(48'h02_AA_BB_CC_DD_EE, 16'(quanta));
+    pause_mark  = next_mark;
+    send_rx(pause_bytes, SEND_PAUSE);
     wait_rx_sent();
     pause_end = $realtime;
     if (tx_seen.size() != 0) fail("first copy ended before the PAUSE was received");
     while (tx_seen.size() < 2) @(posedge tx_clk);
-    if (tx_seen[1].start_time - pause_end < pause_time - 200ns) begin
-      fail($sformatf("copy held in the editor started %0.1f ns after PAUSE, pause time is %0.1f ns",
-                     (tx_seen[1].start_time - pause_end) / 1ns, pause_time / 1ns));
+    // The PAUSE time starts up to ten line cycles after the wire time of the
+    // last FCS byte, and no earlier
+    frame_end = mark_time[pause_mark] + (with_fcs(pause_bytes).size() - 1) * LINE_PERIOD /
+        BYTES_PER_CYCLE;
+    if (tx_seen[1].start_time - frame_end < pause_time) begin
+      fail($sformatf(
+           "held copy started %0.1f ns after the end of the PAUSE, pause time is %0.1f ns",
+           (tx_seen[1].start_time - frame_end) / 1ns,
+           pause_time / 1ns
+           ));
     end
     if (tx_seen[1].start_time - pause_end > pause_time + 400ns) begin
       fail($sformatf("copy held in the editor started only %0.1f ns after PAUSE",
