@@ -1089,8 +1089,9 @@ above. Both run on three seeds from a random register state of
        frames, and a 60-byte frame that loses its tag
      - bytes on the wire equal the model, FCS, tx record and egress timestamp
    * - PAUSE received with quanta, long PAUSE then XON
-     - no start before the PAUSE time, start within 400 ns after it, XON
-       releases at once
+     - no start before the wire time of the PAUSE frame's last FCS byte
+       plus the PAUSE time, start within 400 ns after it, XON releases at
+       once
    * - PAUSE received 300 ns before the end of a 1,500-byte copy, with the
        next copy's first words already in the tag editor
      - the next copy starts no earlier than the wire time of the PAUSE

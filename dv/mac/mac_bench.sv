@@ -1444,11 +1444,16 @@ module mac_bench #(
   task automatic scenario_pause_rx();
     realtime pause_end;
     realtime first_after;
+    realtime frame_end;
+    bytes_t pause_bytes;
+    int pause_mark;
     int unsigned quanta;
     quanta = XGMII ? 400 : 60;
     reg_write(16'h000, 32'h1);
     repeat (40) @(posedge clk);
-    send_rx(pause_frame(48'h02_AA_BB_CC_DD_EE, 16'(quanta)), SEND_PAUSE);
+    pause_bytes = pause_frame(48'h02_AA_BB_CC_DD_EE, 16'(quanta));
+    pause_mark  = next_mark;
+    send_rx(pause_bytes, SEND_PAUSE);
     wait_rx_sent();
     pause_end = $realtime;
     keep_edit = '0;
@@ -1456,10 +1461,12 @@ module mac_bench #(
     while (tx_seen.size() < 3) @(posedge tx_clk);
     first_after = tx_seen[0].start_time;
     // The pause counts from the end of the PAUSE frame, plus the crossing
-    if (first_after - pause_end < quanta * 512 * 1ns / (XGMII ? 10 : 1) - 200ns) begin
+    frame_end = mark_time[pause_mark] + (with_fcs(pause_bytes).size() - 1) * LINE_PERIOD /
+        BYTES_PER_CYCLE;
+    if (first_after - frame_end < quanta * 512 * 1ns / (XGMII ? 10 : 1)) begin
       fail($sformatf(
-           "transmit resumed %0.1f ns after PAUSE, pause time is %0.1f ns",
-           (first_after - pause_end) / 1ns,
+           "transmit resumed %0.1f ns after the end of the PAUSE, pause time is %0.1f ns",
+           (first_after - frame_end) / 1ns,
            quanta * 512.0 / (XGMII ? 10 : 1)
            ));
     end
