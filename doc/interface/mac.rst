@@ -1083,16 +1083,22 @@ above. Both run on three seeds from a random register state of
        sent back to back
      - start-to-start time equals line rate within one line cycle, every gap
        12 (GMII) or 9 to 15 bytes (XGMII)
+   * - on each tx lane, a word written in the cycle after the core-side FIFO
+       reads the lane's last queued word, once in the middle of a 1,000-byte
+       copy and once as the first word of the next copy
+     - the word is taken in that cycle, every copy leaves whole and in
+       order, words enter the crossing in order
    * - every VLAN and R-tag operation on untagged, tagged and R-tagged
        frames, and a 60-byte frame that loses its tag
      - bytes on the wire equal the model, FCS, tx record and egress timestamp
    * - PAUSE received with quanta, long PAUSE then XON
-     - no start before the PAUSE time, start within 400 ns after it, XON
-       releases at once
+     - no start before the wire time of the PAUSE frame's last FCS byte
+       plus the PAUSE time, start within 400 ns after it, XON releases at
+       once
    * - PAUSE received 300 ns before the end of a 1,500-byte copy, with the
        next copy's first words already in the tag editor
-     - the next copy starts no earlier than the PAUSE time less 200 ns, and
-       within 400 ns after it
+     - the next copy starts no earlier than the wire time of the PAUSE
+       frame's last FCS byte plus the PAUSE time, and within 400 ns after it
    * - buffer use crossing the thresholds
      - no PAUSE below XOFF, XOFF content, refresh at half the quanta, XON at
        the XON threshold

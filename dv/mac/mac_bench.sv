@@ -1117,6 +1117,47 @@ module mac_bench #(
     tx_run(sizes);
   endtask
 
+  // WORD AFTER THE LAST RAM READ
+  // A lane's next word is written in the cycle after the core-side FIFO has
+  // read the lane's last queued word, while that word is still in the RAM's
+  // read register. It must leave behind that word. This is done on each lane
+  // for a word in the middle of a copy and for the first word of the next.
+  task automatic wait_last_ram_read(int unsigned lane);
+    for (int cycle = 0; cycle < 20000; cycle++) begin
+      @(negedge clk);
+      if (dut.u_tx_lanes.ram_read && dut.u_tx_lanes.ram_read_lane == 1'(lane) &&
+          !dut.u_tx_lanes.to_ram[lane] &&
+          dut.u_tx_lanes.write_ptr_q[lane] == dut.u_tx_lanes.read_ptr_q[lane] + 1'b1)
+        return;
+    end
+    fail("last read: the core-side FIFO never read its last word");
+  endtask
+
+  task automatic scenario_tx_last_read();
+    int unsigned hits;
+    hits = 0;
+    keep_edit = '0;
+    for (int lane = 0; lane < 2; lane++) begin
+      for (int boundary = 0; boundary < 2; boundary++) begin
+        send_tx(make_frame(1000, 16'h0800), keep_edit, 1'(lane));
+        if (boundary) begin
+          while (tx_queue[lane].size() > 0) @(negedge clk);
+        end else begin
+          while (tx_queue[lane].size() > 12) @(negedge clk);
+          tx_feed_enable = 0;
+        end
+        wait_last_ram_read(lane);
+        if (boundary) send_tx(make_frame(200, 16'h0800), keep_edit, 1'(lane));
+        tx_feed_enable = 1;
+        @(negedge clk);
+        if (tx_valid[lane] && tx_ready[lane] && dut.u_tx_lanes.in_flight[lane]) hits++;
+        wait_tx_done();
+      end
+    end
+    if (hits != 4)
+      fail($sformatf("last read: %0d of 4 words written in the cycle after the read", hits));
+  endtask
+
   task automatic scenario_rx_overflow();
     int unsigned sent;
     logic [31:0] overflow;
@@ -1403,11 +1444,16 @@ module mac_bench #(
   task automatic scenario_pause_rx();
     realtime pause_end;
     realtime first_after;
+    realtime frame_end;
+    bytes_t pause_bytes;
+    int pause_mark;
     int unsigned quanta;
     quanta = XGMII ? 400 : 60;
     reg_write(16'h000, 32'h1);
     repeat (40) @(posedge clk);
-    send_rx(pause_frame(48'h02_AA_BB_CC_DD_EE, 16'(quanta)), SEND_PAUSE);
+    pause_bytes = pause_frame(48'h02_AA_BB_CC_DD_EE, 16'(quanta));
+    pause_mark  = next_mark;
+    send_rx(pause_bytes, SEND_PAUSE);
     wait_rx_sent();
     pause_end = $realtime;
     keep_edit = '0;
@@ -1415,10 +1461,12 @@ module mac_bench #(
     while (tx_seen.size() < 3) @(posedge tx_clk);
     first_after = tx_seen[0].start_time;
     // The pause counts from the end of the PAUSE frame, plus the crossing
-    if (first_after - pause_end < quanta * 512 * 1ns / (XGMII ? 10 : 1) - 200ns) begin
+    frame_end = mark_time[pause_mark] + (with_fcs(pause_bytes).size() - 1) * LINE_PERIOD /
+        BYTES_PER_CYCLE;
+    if (first_after - frame_end < quanta * 512 * 1ns / (XGMII ? 10 : 1)) begin
       fail($sformatf(
-           "transmit resumed %0.1f ns after PAUSE, pause time is %0.1f ns",
-           (first_after - pause_end) / 1ns,
+           "transmit resumed %0.1f ns after the end of the PAUSE, pause time is %0.1f ns",
+           (first_after - frame_end) / 1ns,
            quanta * 512.0 / (XGMII ? 10 : 1)
            ));
     end
@@ -1444,6 +1492,9 @@ module mac_bench #(
   task automatic scenario_pause_editor();
     realtime pause_end;
     realtime pause_time;
+    realtime frame_end;
+    bytes_t pause_bytes;
+    int pause_mark;
     int unsigned quanta;
     quanta = XGMII ? 400 : 60;
     pause_time = quanta * 512 * 1ns / (XGMII ? 10 : 1);
@@ -1457,14 +1508,23 @@ module mac_bench #(
     // just past the reaction time before the end of the first copy, by which
     // time the editor holds the next copy's first two words.
     #((1512 - 72) * 8 * 1ns / (XGMII ? 10 : 1) - (XGMII ? 80ns : 300ns));
-    send_rx(pause_frame(48'h02_AA_BB_CC_DD_EE, 16'(quanta)), SEND_PAUSE);
+    pause_bytes = pause_frame(48'h02_AA_BB_CC_DD_EE, 16'(quanta));
+    pause_mark  = next_mark;
+    send_rx(pause_bytes, SEND_PAUSE);
     wait_rx_sent();
     pause_end = $realtime;
     if (tx_seen.size() != 0) fail("first copy ended before the PAUSE was received");
     while (tx_seen.size() < 2) @(posedge tx_clk);
-    if (tx_seen[1].start_time - pause_end < pause_time - 200ns) begin
-      fail($sformatf("copy held in the editor started %0.1f ns after PAUSE, pause time is %0.1f ns",
-                     (tx_seen[1].start_time - pause_end) / 1ns, pause_time / 1ns));
+    // The PAUSE time starts up to ten line cycles after the wire time of the
+    // last FCS byte, and no earlier
+    frame_end = mark_time[pause_mark] + (with_fcs(pause_bytes).size() - 1) * LINE_PERIOD /
+        BYTES_PER_CYCLE;
+    if (tx_seen[1].start_time - frame_end < pause_time) begin
+      fail($sformatf(
+           "held copy started %0.1f ns after the end of the PAUSE, pause time is %0.1f ns",
+           (tx_seen[1].start_time - frame_end) / 1ns,
+           pause_time / 1ns
+           ));
     end
     if (tx_seen[1].start_time - pause_end > pause_time + 400ns) begin
       fail($sformatf("copy held in the editor started only %0.1f ns after PAUSE",
@@ -2586,6 +2646,8 @@ module mac_bench #(
     scenario_tx_basic();
     $display("%s: tx back to back", NAME);
     scenario_tx_back_to_back();
+    $display("%s: word after the last RAM read", NAME);
+    scenario_tx_last_read();
     $display("%s: tag edits", NAME);
     scenario_tag_edits();
     check_counters("after tag edits");
