@@ -224,13 +224,15 @@ Resets
 * Rx reset: each lane goes back to its last frame boundary. When the data
   FIFO of a lane has flushed (``rd_flush_o``), the RAM entries of the frame
   that was being received are removed from the lane's half. Complete frames
-  ahead of that frame stay.
-* If no word of the cut frame had been read from the RAM, the frame is
+  ahead of that frame stay. The lane reads nothing from the RAM in the cycle
+  of its flush, so the cut is taken against a read pointer that does not
+  move, and the write pointer never goes behind the read pointer.
+* If no entry of the cut frame had been read from the RAM, the frame is
   removed whole. It is the frame on the wire, which is not counted. The lane
   finishes the frame that it is delivering, if any, and then waits.
-* If words of the cut frame had been read from the RAM, the lane delivers
-  the words already read and then waits, because the core holds part of the
-  frame.
+* If entries of the cut frame had been read from the RAM, the lane delivers
+  the words already read and then waits, because the core can hold part of
+  the frame.
 * When both lanes of the port wait, ``rx_flush_o`` pulses once and both
   lanes go on, at a frame boundary. The store drops its partial frame and
   the frames in its staging on that pulse and counts each as a port-reset
@@ -239,9 +241,17 @@ Resets
   so a flush that the two lanes see a cycle apart cannot stop the port.
 * ``rx_flush_o`` also pulses once after every core reset, once the FIFOs
   are back in service.
-* A reset of either side in the middle of a sideband and word pair leaves no
-  sideband entry in the RAM without its word, because the entry belongs to
-  the frame that the reset cuts.
+* A sideband entry moves into the RAM only while its word is at the head of
+  the data FIFO, and the word follows in the next write of the lane. A
+  reset that takes the data FIFO out of service between the two leaves the
+  entry in the cut frame, which is removed. If the entry had already been
+  read, it is dropped on the flush pulse with the rest of the cut frame.
+* The sideband FIFO can leave and rejoin service a cycle apart from the
+  data FIFO. Its entries cannot move while the data FIFO is out of service,
+  and the MAC writes neither FIFO until both are back in service, so the
+  removal needs only the data FIFO's flush. Each ``sof`` or ``eof`` word
+  that leaves the crossing carries the sideband entry written with it on
+  the MAC side.
 
 Tx lane path
 ------------
