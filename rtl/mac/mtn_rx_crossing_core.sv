@@ -106,6 +106,7 @@ module mtn_rx_crossing_core
   rx_ram_entry_t [1:0]                     buffer_head;
   rx_ram_entry_t                           ram_rdata;
   logic          [1:0][     RX_SIDE_W-1:0] side_q;
+  logic          [1:0]                     side_fresh_q;  // side entry taken, its word not yet
 
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
@@ -191,10 +192,13 @@ module mtn_rx_crossing_core
   end
 
   // RAM READS
+  // No read in the cycle of a flush, because the cut is taken from the read
+  // pointer of that cycle. A read of the cut frame's first entry there would
+  // leave the write pointer one entry behind the read pointer.
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
       want_read[lane] = (rd_ptr_q[lane] != wr_ptr_q[lane]) && !(pending_q[lane] && cut_q[lane]) &&
-          (32'(buffer_count[lane]) + 32'(inflight_q[lane]) < BUFFER_DEPTH);
+          !data_flush_i[lane] && (32'(buffer_count[lane]) + 32'(inflight_q[lane]) < BUFFER_DEPTH);
     end
   end
 
@@ -257,6 +261,20 @@ module mtn_rx_crossing_core
       end
     end
 
+    // A cut lane reads nothing while it waits, so a side entry that it has
+    // taken without its word belongs to the cut frame and is dropped with it.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        side_fresh_q[lane] <= 1'b0;
+      end else if (buffer_valid[lane] && buffer_head[lane].side) begin
+        side_fresh_q[lane] <= 1'b1;
+      end else if ((flush_now && cut_q[lane]) ||
+                   (delivered[lane] && (buffer_head[lane].word.sof || buffer_head[lane].word.eof)))
+          begin
+        side_fresh_q[lane] <= 1'b0;
+      end
+    end
+
     assign rx_valid_o[lane] = present[lane];
     assign rx_word_o[lane] = '{
             sof: buffer_head[lane].word.sof,
@@ -270,6 +288,23 @@ module mtn_rx_crossing_core
     `MTN_ASSERT_NEVER(LaneOverflow, (wr_ptr_q[lane] - rd_ptr_q[lane]) > PTR_W'(LANE_DEPTH), clk_i,
                       rst_ni)
     `MTN_ASSERT_NEVER(FlushWhileWriting, data_flush_i[lane] && write_grant[lane], clk_i, rst_ni)
+    `MTN_ASSERT_NEVER(ReadAtFlush, data_flush_i[lane] && read_grant[lane], clk_i, rst_ni)
+
+    // Side entries and words pair up
+    `MTN_ASSERT_NEVER(SideTwice, buffer_valid[lane] && buffer_head[lane].side && side_fresh_q[lane],
+                      clk_i, rst_ni)
+    `MTN_ASSERT_NEVER(WordWithoutSide,
+                      delivered[lane] && (buffer_head[lane].word.sof || buffer_head[lane].word.eof) &&
+        !side_fresh_q[lane],
+                      clk_i, rst_ni)
+    `MTN_ASSERT_NEVER(SideWithoutWord,
+                      delivered[lane] && !buffer_head[lane].word.sof && !buffer_head[lane].word.eof &&
+        side_fresh_q[lane],
+                      clk_i, rst_ni)
+    `MTN_ASSERT_NEVER(
+        RamSideWithoutWord,
+        write_grant[lane] && !write_side[lane] && side_done_q[lane] && !need_side[lane], clk_i,
+        rst_ni)
     `MTN_ASSERT_HANDSHAKE(CoreLaneHeld, rx_valid_o[lane], rx_ready_i[lane], rx_word_o[lane], clk_i,
                           rst_ni)
   end
