@@ -1651,6 +1651,209 @@ module mac_bench #(
     check_counters("after an rx reset with the rx path full");
   endtask
 
+  // RX RESET SWEEP
+  // Both crossing FIFOs of a lane take the same rx reset through identical
+  // synchronizers, so in simulation they leave and rejoin service in the
+  // same core cycle. The sweep cannot skew them by a cycle.
+  longint unsigned core_cycle = 0;
+  int unsigned     cross_sofs = 0;  // sof words into the express crossing
+  int unsigned     cross_eofs = 0;
+  longint unsigned cross_sof_cycle;
+  longint unsigned cross_eof_cycle;
+  int unsigned     ram_sofs = 0;  // sof words into the express half of the RAM
+  int unsigned     ram_eofs = 0;
+  longint unsigned data_flush_cycle;
+
+  always @(posedge clk) begin
+    core_cycle <= core_cycle + 1;
+    if (dut.u_rx_crossing.u_core.write_grant[0] && !dut.u_rx_crossing.u_core.write_side[0]) begin
+      if (dut.u_rx_crossing.data_word[0].sof) ram_sofs++;
+      if (dut.u_rx_crossing.data_word[0].eof) ram_eofs++;
+    end
+    if (dut.u_rx_crossing.data_flush[0]) data_flush_cycle = core_cycle;
+  end
+
+  always @(posedge rx_clk) begin
+    if (dut.u_rx_crossing.lane_valid_i[0] && dut.u_rx_crossing.lane_ready_o[0]) begin
+      if (dut.u_rx_crossing.lane_word_i[0].sof) begin
+        cross_sofs++;
+        cross_sof_cycle = core_cycle;
+      end
+      if (dut.u_rx_crossing.lane_word_i[0].eof) begin
+        cross_eofs++;
+        cross_eof_cycle = core_cycle;
+      end
+    end
+  end
+
+  function automatic bytes_t no_preamble_frame(int unsigned length);
+    bytes_t data;
+    data = make_frame(length, 16'h0800);
+    foreach (data[index]) if (data[index] == 8'h55 || data[index] == 8'hD5) data[index] = 8'h00;
+    return data;
+  endfunction
+
+  // Frames whose eof word reached the RAM are complete and must arrive in
+  // order, and the two frames sent after the flush must carry their own
+  // lengths and timestamps.
+  task automatic sweep_check(input string where, input bytes_t sent[2], input int unsigned flushes,
+                             input int unsigned complete);
+    int unsigned next;
+    if (flushes != 1) fail($sformatf("%s: %0d rx flush pulses, expected 1", where, flushes));
+    if (rx_loose_errors != 0)
+      fail($sformatf("%s: %0d frames with an error", where, rx_loose_errors));
+    if (rx_loose_good.size() != complete)
+      fail(
+          $sformatf(
+          "%s: %0d frames delivered, %0d complete in the RAM", where, rx_loose_good.size(), complete
+          ));
+    next = 0;
+    foreach (rx_loose_good[index]) begin
+      while (next < 2 && rx_loose_good[index] != sent[next]) next++;
+      if (next == 2)
+        fail($sformatf("%s: frame %0d delivered differs from every frame sent", where, index));
+      next++;
+    end
+    rx_loose = 0;
+    rx_loose_good.delete();
+    if (!XGMII) begin
+      repeat (40) @(posedge clk);
+    end
+    send_rx(make_frame(100, 16'h0800), SEND_GOOD);
+    send_rx(make_frame(64, 16'h0800), SEND_GOOD);
+    wait_rx_drained();
+  endtask
+
+  // One frame start or end with the rx reset asserted delay core cycles
+  // after the first frame's sof word entered the crossing. Without a reset
+  // it returns the distance to the edge.
+  task automatic sweep_edge(input bit at_end, input bit with_reset, input int unsigned delay,
+                            output int unsigned distance);
+    bytes_t      sent            [2];
+    int          mark;
+    int unsigned sofs;
+    int unsigned eofs;
+    int unsigned ram_eofs_before;
+    int unsigned flushes;
+    string       where;
+    sent[0]  = make_frame(70, 16'h0800);
+    sent[1]  = no_preamble_frame(300);
+    rx_loose = 1;
+    rx_loose_good.delete();
+    rx_loose_errors = 0;
+    sofs = cross_sofs;
+    eofs = cross_eofs;
+    ram_eofs_before = ram_eofs;
+    foreach (sent[index]) begin
+      queue_frame(with_fcs(sent[index]), mark);
+      queue_gap(12);
+    end
+    while (cross_sofs == sofs) @(posedge clk);
+    distance = 0;
+    if (!with_reset) begin
+      while (at_end ? cross_eofs == eofs : cross_sofs == sofs + 1) begin
+        @(posedge clk);
+        distance++;
+      end
+      wait_rx_sent();
+      repeat (60) @(posedge clk);
+      if (rx_loose_good.size() != 2 || rx_loose_good[0] != sent[0] || rx_loose_good[1] != sent[1])
+        fail("rx reset sweep: frames without a reset not delivered");
+      rx_loose = 0;
+      rx_loose_good.delete();
+      return;
+    end
+    repeat (delay) @(posedge clk);
+    flushes = 0;
+    fork
+      begin
+        rx_rst_n <= 1'b0;
+        repeat (4) @(posedge rx_clk);
+        rx_rst_n <= 1'b1;
+      end
+      begin
+        repeat (400) begin
+          @(posedge clk);
+          if (rx_flush) flushes++;
+        end
+      end
+    join
+    wait_rx_sent();
+    repeat (60) @(posedge clk);
+    where = $sformatf("rx reset %0d cycles after a sof, %s", delay, at_end ? "end" : "start");
+    sweep_check(where, sent, flushes, ram_eofs - ram_eofs_before);
+  endtask
+
+  // The core is held with a complete frame and the next frame's first words
+  // in the RAM, the rx reset comes, and the core is let go release cycles
+  // after it, so that the read of the cut frame's first entries meets the
+  // flush at some release.
+  task automatic sweep_stalled(input int unsigned release_delay, output int unsigned flush_delay);
+    bytes_t          sent            [2];
+    int              mark;
+    int unsigned     sofs;
+    int unsigned     ram_eofs_before;
+    int unsigned     flushes;
+    longint unsigned reset_cycle;
+    sent[0]  = make_frame(70, 16'h0800);
+    sent[1]  = no_preamble_frame(300);
+    rx_loose = 1;
+    rx_loose_good.delete();
+    rx_loose_errors = 0;
+    rx_hold = 1;
+    sofs = ram_sofs;
+    ram_eofs_before = ram_eofs;
+    foreach (sent[index]) begin
+      queue_frame(with_fcs(sent[index]), mark);
+      queue_gap(12);
+    end
+    while (ram_sofs < sofs + 2) @(posedge clk);
+    reset_cycle = core_cycle;
+    data_flush_cycle = 0;
+    flushes = 0;
+    fork
+      begin
+        rx_rst_n <= 1'b0;
+        repeat (4) @(posedge rx_clk);
+        rx_rst_n <= 1'b1;
+      end
+      begin
+        repeat (release_delay) @(posedge clk);
+        rx_hold = 0;
+      end
+      begin
+        repeat (release_delay + 400) begin
+          @(posedge clk);
+          if (rx_flush) flushes++;
+        end
+      end
+    join
+    rx_hold = 0;
+    flush_delay = int'(data_flush_cycle - reset_cycle);
+    wait_rx_sent();
+    repeat (60) @(posedge clk);
+    sweep_check($sformatf("rx reset with the core let go %0d cycles after it", release_delay), sent,
+                flushes, ram_eofs - ram_eofs_before);
+  endtask
+
+  task automatic scenario_rx_reset_sweep();
+    int unsigned distance;
+    int unsigned flush_delay;
+    int unsigned ignored;
+    for (int at_end = 0; at_end < 2; at_end++) begin
+      sweep_edge(1'(at_end), 1'b0, 0, distance);
+      for (int offset = -12; offset <= 12; offset++) begin
+        if (int'(distance) + offset >= 0) begin
+          sweep_edge(1'(at_end), 1'b1, int'(distance) + offset, ignored);
+        end
+      end
+    end
+    sweep_stalled(400, flush_delay);
+    for (int offset = -16; offset <= 2; offset++) begin
+      if (int'(flush_delay) + offset >= 0) sweep_stalled(int'(flush_delay) + offset, ignored);
+    end
+  endtask
+
   task automatic scenario_core_reset_full();
     int unsigned words_during;
     logic [31:0] overflows;
@@ -2611,6 +2814,10 @@ module mac_bench #(
     $display("%s: underrun", NAME);
     scenario_underrun();
     check_counters("after resets");
+    // The sweep runs ahead of the core reset, which clears the counters that
+    // the reset tails of the sweep leave uncertain
+    $display("%s: rx reset swept over frame starts and ends", NAME);
+    scenario_rx_reset_sweep();
     $display("%s: core reset", NAME);
     scenario_core_reset();
     $display("%s: core reset with the rx path full", NAME);
