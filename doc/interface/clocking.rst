@@ -208,10 +208,17 @@ Latency
 A word is shown on ``rx_valid_o`` 3 core cycles after the data FIFO shows
 it to the core side, and the first and last words of a frame take 4, because
 their sideband entry goes first. On the express lane these figures are
-exact while the core takes the words. A preemptable word can wait one more
-cycle for each of the write and the read. With the crossing FIFO's own 2 to
-3 core clocks, the last word of an express frame reaches the core at most 7
+exact while the core takes the words. With the crossing FIFO's own 2 to 3
+core clocks, the last word of an express frame reaches the core at most 7
 core cycles after it enters the crossing.
+
+A preemptable word waits for every RAM write and read of the express lane
+ahead of it, so its added latency is the express lane's backlog rather than
+a fixed figure. When the express half frees up after a stall, the express
+lane writes the words of its data FIFO (up to 8 on a 10 Gb/s port, 4 on a
+1 Gb/s port) and their sideband entries back to back, which takes about 12
+cycles on a 10 Gb/s port. Its reads take priority in the same way while the
+core takes express words, up to the 32 entries of its half.
 
 Resets
 ~~~~~~
