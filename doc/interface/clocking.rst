@@ -41,11 +41,13 @@ Domains
 Line clocks may differ from their nominal frequency by up to 100 ppm and
 have no phase relation to the core clock or to each other.
 
-One register set breaks the rule that a domain's logic takes its own reset.
-The port's count of tx records written per lane runs on the tx clock but is
-reset by the core reset, through a reset synchronizer on the tx clock, so
-that it keeps its value through a tx reset and the core can read how many
-records the reset flushed.
+Two register sets break the rule that a domain's logic takes its own reset.
+The port's count of tx records written per lane runs on the tx clock, and
+its count of ``eof`` words written per rx lane runs on the rx clock. Both
+are reset by the core reset, through a reset synchronizer on their own
+clock, so that they keep their value through a reset of their domain and the
+core can tell how many records or frames that reset flushed. Each crosses
+to the core in Gray code through a two-flop synchronizer.
 
 Reset synchronizer
 ------------------
@@ -235,8 +237,8 @@ Resets
   of its flush, so the cut is taken against a read pointer that does not
   move, and the write pointer never goes behind the read pointer.
 * If no entry of the cut frame had been read from the RAM, the frame is
-  removed whole. It is the frame on the wire, which is not counted. The lane
-  finishes the frame that it is delivering, if any, and then waits.
+  removed whole. The lane finishes the frame that it is delivering, if any,
+  and then waits.
 * If entries of the cut frame had been read from the RAM, the lane delivers
   the words already read and then waits, because the core can hold part of
   the frame.
@@ -248,6 +250,16 @@ Resets
   so a flush that the two lanes see a cycle apart cannot stop the port.
 * ``rx_flush_o`` also pulses once after every core reset, once the FIFOs
   are back in service.
+* Frames that had ended on the wire can be lost in the flush, in the data
+  FIFO or as the cut frame whose last word had not reached the RAM. Each
+  lane counts the ``eof`` words written into its data FIFO, 4 bits in the
+  rx domain, and the core side counts those that it writes into the RAM.
+  At the lane's flush the difference is the number of ended frames lost,
+  and the core side then takes the rx count as its own. ``rx_lost_o``
+  gives the sum over both lanes in the ``rx_flush_o`` pulse. A cut frame
+  that the core has started is counted by the store as its partial frame,
+  so it is left out of ``rx_lost_o``. The frame still on the wire has no
+  ``eof`` word and is not counted.
 * A sideband entry moves into the RAM only while its word is at the head of
   the data FIFO, and the word follows in the next write of the lane. A
   reset that takes the data FIFO out of service between the two leaves the

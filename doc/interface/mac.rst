@@ -75,6 +75,10 @@ Ports
    * - ``rx_flush_o``
      - core
      - pulse when an rx-side reset has flushed the rx lanes
+   * - ``rx_lost_o[4:0]``
+     - core
+     - in the ``rx_flush_o`` pulse, the frames that had ended on the wire
+       and were lost in the rx lanes, zero in every other cycle
    * - ``tx_valid_i[1:0]``, ``tx_word_i[1:0]``, ``tx_ready_o[1:0]``
      - core
      - tx lanes, index 0 express, 1 preemptable. The core-side FIFO takes
@@ -1021,7 +1025,8 @@ Resets
   crossing goes back to the last frame boundary of each lane, and
   ``rx_flush_o`` pulses once in the core domain when it has, so that the
   core drops the partial frame (see Receive lane crossing in the clocking
-  notes). On GMII the rest of the
+  notes). Frames that had ended on the wire but were lost in the lanes are
+  given in ``rx_lost_o`` in the same pulse. On GMII the rest of the
   interrupted frame counts as one alignment error. The settings return to
   their reset values until the next transfer from the core domain. An open
   MAC merge assembly is dropped and not counted, and the continuation

@@ -42,6 +42,10 @@ Ports
    * - ``rx_flush_i``
      - in
      - one pulse per line port: the rx side of the port was reset
+   * - ``rx_lost_i``
+     - in
+     - per line port, frames that the reset lost in the port's rx lanes,
+       valid in the ``rx_flush_i`` pulse and zero otherwise
    * - ``hdr_valid_o``, ``hdr_o``
      - out
      - first cell of a frame to the forwarding pipeline (``hdr_req_t``)
@@ -905,6 +909,8 @@ the end of any write slot of the lane:
   not been written have no decision, so they are counted only in the port's
   port-reset counter.
 * Complete frames waiting for commit are committed as usual.
+* The frames given in ``rx_lost_i[p]`` never reached the store. They are
+  added to the port's port-reset counter in the pulse cycle.
 
 Registers
 ---------
