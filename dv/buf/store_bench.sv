@@ -108,6 +108,7 @@ module store_bench
       .lane_word_i    (lane_word),
       .lane_ready_o   (lane_ready),
       .rx_flush_i     (rx_flush),
+      .rx_lost_i      ('0),
       .hdr_valid_o    (hdr_valid),
       .hdr_o          (hdr),
       .dec_valid_i    (dec_valid),

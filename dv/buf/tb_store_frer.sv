@@ -105,6 +105,7 @@ module tb_store_frer
       .lane_word_i      (lane_word),
       .lane_ready_o     (lane_ready),
       .rx_flush_i       ('0),
+      .rx_lost_i        ('0),
       .hdr_valid_o      (hdr_valid),
       .hdr_o            (hdr),
       .dec_valid_i      (dec_valid),

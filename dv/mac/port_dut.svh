@@ -20,6 +20,7 @@
       .rx_word_o         (rx_word),
       .rx_ready_i        (rx_ready),
       .rx_flush_o        (rx_flush),
+      .rx_lost_o         (rx_lost),
       .tx_valid_i        (tx_valid),
       .tx_word_i         (tx_word),
       .tx_ready_o        (tx_ready),

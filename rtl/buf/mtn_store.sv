@@ -28,6 +28,7 @@ module mtn_store
     input  lane_word_t [     N_LANES-1:0] lane_word_i,
     output logic       [     N_LANES-1:0] lane_ready_o,
     input  logic       [N_LINE_PORTS-1:0] rx_flush_i,
+    input  logic       [N_LINE_PORTS-1:0][RX_LOST_W-1:0] rx_lost_i,
 
     // FORWARDING
     output logic       hdr_valid_o,
@@ -127,6 +128,7 @@ module mtn_store
   logic            [     N_LANES-1:0][LANE_FRAME_W-1:0] rec_slot;
   logic            [     N_LANES-1:0]                   rec_pop;
   logic            [N_LINE_PORTS-1:0][             3:0] lost;
+  logic            [N_LINE_PORTS-1:0][ RESET_LOST_W-1:0] reset_lost;
   logic            [        LANE_W:0]                   truncations;
 
   logic                                                 commit_charge_valid;
@@ -421,9 +423,14 @@ module mtn_store
       .drop_port_i      (drop_port),
       .drop_counter_i   (drop_counter),
       .refused_i        (refused),
-      .lost_i           (lost),
+      .lost_i           (reset_lost),
       .truncations_i    (truncations)
   );
+
+  // Port-reset drops of the store and of the port's rx crossing
+  for (genvar p = 0; p < N_LINE_PORTS; p++) begin : g_reset_lost
+    assign reset_lost[p] = RESET_LOST_W'(lost[p]) + RESET_LOST_W'(rx_lost_i[p]);
+  end
 
   // ASSERTIONS
   `MTN_ASSERT_NEVER(ReadRequestOutsideSlot, rd_req_valid_i && !rd_slot_o, clk_i, rst_ni)

@@ -7,6 +7,7 @@ package mtn_store_pkg;
   localparam int unsigned LANE_FRAMES = 4;  // frames per lane between first cell and commit
   localparam int unsigned LANE_FRAME_W = $clog2(LANE_FRAMES);
   localparam int unsigned STAGE_DEPTH = 8;  // staging words per lane
+  localparam int unsigned RESET_LOST_W = RX_LOST_W + 1;  // port-reset drops of a port in one cycle
   localparam int unsigned FRAME_CELLS_W = 6;  // up to 32 cells per frame
   localparam int unsigned COUNT_W = CELL_W + 1;  // buffer-wide cell and entry counts
   localparam int unsigned NUM_DROP_COUNTERS = 6;

@@ -35,12 +35,12 @@ module mtn_store_regs
     input count_t [N_PORTS-1:0][NUM_CLASSES-1:0] res_entries_i,
 
     // events
-    input logic                                  drop_valid_i,
-    input port_t                                 drop_port_i,
-    input drop_counter_e                         drop_counter_i,
-    input logic          [             3:0]      refused_i,
-    input logic          [N_LINE_PORTS-1:0][3:0] lost_i,
-    input logic          [        LANE_W:0]      truncations_i
+    input logic                                               drop_valid_i,
+    input port_t                                              drop_port_i,
+    input drop_counter_e                                      drop_counter_i,
+    input logic          [             3:0]                   refused_i,
+    input logic          [N_LINE_PORTS-1:0][RESET_LOST_W-1:0] lost_i,
+    input logic          [        LANE_W:0]                   truncations_i
 );
 
   // REGISTER MAP

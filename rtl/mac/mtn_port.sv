@@ -13,55 +13,56 @@ module mtn_port
     localparam int unsigned TX_SENT_DEPTH = 8
 ) (
     // core domain
-    input  logic                                            clk_i,
+    input  logic                                                 clk_i,
     // verilator lint_off SYNCASYNCNET
     // The assertion macros sample the reset in their disable condition.
-    input  logic                                            rst_ni,
+    input  logic                                                 rst_ni,
     // verilator lint_on SYNCASYNCNET
-    input  logic                                            core_ready_i,
-    input  reg_req_t                                        reg_req_i,
-    output reg_rsp_t                                        reg_rsp_o,
-    input  time_bcast_t                                     time_bcast_i,
-    input  logic        [CELL_W:0]                          buffer_use_i,
-    output logic                                            irq_error_o,
-    input  logic                                            mm_hold_i,
-    input  gate_gen_t                                       gate_generation_i,
-    output logic                                            preempt_active_o,
-    output logic                                            irq_merge_o,
-    output logic        [     1:0]                          rx_valid_o,
-    output lane_word_t  [     1:0]                          rx_word_o,
-    input  logic        [     1:0]                          rx_ready_i,
-    output logic                                            rx_flush_o,
-    input  logic        [     1:0]                          tx_valid_i,
-    input  lane_word_t  [     1:0]                          tx_word_i,
-    output logic        [     1:0]                          tx_ready_o,
-    output logic        [     1:0][$clog2(TX_FIFO_DEPTH):0] tx_space_o,
-    output logic                                            tx_active_o,
-    output logic                                            tx_flush_o,
-    output logic                                            txrec_valid_o,
-    output tx_record_t                                      txrec_o,
-    input  logic                                            txrec_ready_i,
-    output logic                                            tx_written_valid_o,
-    output logic        [     1:0][       TX_WRITTEN_W-1:0] tx_written_o,
-    output logic        [     1:0][      TX_SENT_DEPTH-1:0] tx_sent_o,
+    input  logic                                                 core_ready_i,
+    input  reg_req_t                                             reg_req_i,
+    output reg_rsp_t                                             reg_rsp_o,
+    input  time_bcast_t                                          time_bcast_i,
+    input  logic        [     CELL_W:0]                          buffer_use_i,
+    output logic                                                 irq_error_o,
+    input  logic                                                 mm_hold_i,
+    input  gate_gen_t                                            gate_generation_i,
+    output logic                                                 preempt_active_o,
+    output logic                                                 irq_merge_o,
+    output logic        [          1:0]                          rx_valid_o,
+    output lane_word_t  [          1:0]                          rx_word_o,
+    input  logic        [          1:0]                          rx_ready_i,
+    output logic                                                 rx_flush_o,
+    output logic        [RX_LOST_W-1:0]                          rx_lost_o,
+    input  logic        [          1:0]                          tx_valid_i,
+    input  lane_word_t  [          1:0]                          tx_word_i,
+    output logic        [          1:0]                          tx_ready_o,
+    output logic        [          1:0][$clog2(TX_FIFO_DEPTH):0] tx_space_o,
+    output logic                                                 tx_active_o,
+    output logic                                                 tx_flush_o,
+    output logic                                                 txrec_valid_o,
+    output tx_record_t                                           txrec_o,
+    input  logic                                                 txrec_ready_i,
+    output logic                                                 tx_written_valid_o,
+    output logic        [          1:0][       TX_WRITTEN_W-1:0] tx_written_o,
+    output logic        [          1:0][      TX_SENT_DEPTH-1:0] tx_sent_o,
     // line side
-    input  logic                                            rx_clk_i,
-    input  logic                                            rx_rst_ni,
+    input  logic                                                 rx_clk_i,
+    input  logic                                                 rx_rst_ni,
     // verilator lint_off UNUSEDSIGNAL
     // Only the interface that XGMII selects is read.
-    input  logic        [     7:0]                          gmii_rxd_i,
-    input  logic                                            gmii_rx_dv_i,
-    input  logic                                            gmii_rx_er_i,
-    input  logic        [    63:0]                          xgmii_rxd_i,
-    input  logic        [     7:0]                          xgmii_rxc_i,
+    input  logic        [          7:0]                          gmii_rxd_i,
+    input  logic                                                 gmii_rx_dv_i,
+    input  logic                                                 gmii_rx_er_i,
+    input  logic        [         63:0]                          xgmii_rxd_i,
+    input  logic        [          7:0]                          xgmii_rxc_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                                            tx_clk_i,
-    input  logic                                            tx_rst_ni,
-    output logic        [     7:0]                          gmii_txd_o,
-    output logic                                            gmii_tx_en_o,
-    output logic                                            gmii_tx_er_o,
-    output logic        [    63:0]                          xgmii_txd_o,
-    output logic        [     7:0]                          xgmii_txc_o
+    input  logic                                                 tx_clk_i,
+    input  logic                                                 tx_rst_ni,
+    output logic        [          7:0]                          gmii_txd_o,
+    output logic                                                 gmii_tx_en_o,
+    output logic                                                 gmii_tx_er_o,
+    output logic        [         63:0]                          xgmii_txd_o,
+    output logic        [          7:0]                          xgmii_txc_o
 );
 
   localparam int unsigned BYTES = XGMII ? 8 : 1;
@@ -332,7 +333,8 @@ module mtn_port
       .rx_valid_o   (rx_valid_o),
       .rx_word_o    (rx_word_o),
       .rx_ready_i   (rx_ready_i),
-      .rx_flush_o   (rx_flush_o)
+      .rx_flush_o   (rx_flush_o),
+      .rx_lost_o    (rx_lost_o)
   );
 
   assign {rx_preempt_ready, rx_lane_ready}   = rx_cross_ready;

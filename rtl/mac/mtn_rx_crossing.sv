@@ -11,33 +11,45 @@ module mtn_rx_crossing
     localparam int unsigned SPACE_W     = $clog2(CROSS_DEPTH) + 1
 ) (
     // rx domain
-    input  logic                          rx_clk_i,
+    input  logic                                    rx_clk_i,
     // verilator lint_off SYNCASYNCNET
     // The assertion macros sample the reset in their disable condition.
-    input  logic                          rx_rst_ni,
+    input  logic                                    rx_rst_ni,
     // verilator lint_on SYNCASYNCNET
-    input  logic       [1:0]              lane_valid_i,
-    input  lane_word_t [1:0]              lane_word_i,
-    output logic       [1:0]              lane_ready_o,
-    output logic       [1:0][SPACE_W-1:0] lane_space_o,
-    output logic       [1:0]              lane_active_o,
+    input  logic       [          1:0]              lane_valid_i,
+    input  lane_word_t [          1:0]              lane_word_i,
+    output logic       [          1:0]              lane_ready_o,
+    output logic       [          1:0][SPACE_W-1:0] lane_space_o,
+    output logic       [          1:0]              lane_active_o,
     // core domain
-    input  logic                          clk_i,
-    input  logic                          rst_ni,
-    output logic       [1:0]              rx_valid_o,
-    output lane_word_t [1:0]              rx_word_o,
-    input  logic       [1:0]              rx_ready_i,
-    output logic                          rx_flush_o
+    input  logic                                    clk_i,
+    input  logic                                    rst_ni,
+    output logic       [          1:0]              rx_valid_o,
+    output lane_word_t [          1:0]              rx_word_o,
+    input  logic       [          1:0]              rx_ready_i,
+    output logic                                    rx_flush_o,
+    output logic       [RX_LOST_W-1:0]              rx_lost_o
 );
 
-  logic           [1:0]                data_valid;
-  rx_cross_word_t [1:0]                data_word;
-  logic           [1:0]                data_ready;
-  logic           [1:0]                data_active;
-  logic           [1:0]                data_flush;
-  logic           [1:0]                side_valid;
-  logic           [1:0][RX_SIDE_W-1:0] side_word;
-  logic           [1:0]                side_ready;
+  logic           [1:0]                  data_valid;
+  rx_cross_word_t [1:0]                  data_word;
+  logic           [1:0]                  data_ready;
+  logic           [1:0]                  data_active;
+  logic           [1:0]                  data_flush;
+  logic           [1:0]                  side_valid;
+  logic           [1:0][  RX_SIDE_W-1:0] side_word;
+  logic           [1:0]                  side_ready;
+  logic           [1:0][EOF_COUNT_W-1:0] eof_written;
+  logic                                  count_rst_n;
+
+  // EOF WORDS WRITTEN
+  // The count is cleared by the core reset and not by the rx reset, so the
+  // core side can tell how many ended frames an rx reset flushed.
+  mtn_reset_sync u_count_reset (
+      .clk_i (rx_clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(count_rst_n)
+  );
 
   // Status outputs that the crossing does not need are left open.
   // verilator lint_off PINCONNECTEMPTY
@@ -110,6 +122,37 @@ module mtn_rx_crossing
     assign lane_space_o[lane]  = (data_space < side_space) ? data_space : side_space;
     assign lane_active_o[lane] = data_wr_active && side_wr_active;
 
+    // Eof count
+    logic [EOF_COUNT_W-1:0] eof_count_q;
+    logic [EOF_COUNT_W-1:0] eof_gray_q;
+    logic [EOF_COUNT_W-1:0] eof_gray_synced;
+
+    always_ff @(posedge rx_clk_i or negedge count_rst_n) begin
+      if (!count_rst_n) begin
+        eof_count_q <= '0;
+        eof_gray_q  <= '0;
+      end else if (lane_valid_i[lane] && lane_ready_o[lane] && lane_word_i[lane].eof) begin
+        eof_count_q <= eof_count_q + 1'b1;
+        eof_gray_q  <= (eof_count_q + 1'b1) ^ ((eof_count_q + 1'b1) >> 1);
+      end
+    end
+
+    mtn_sync_2ff #(
+        .WIDTH(EOF_COUNT_W)
+    ) u_eof_sync (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .d_i   (eof_gray_q),
+        .q_o   (eof_gray_synced)
+    );
+
+    always_comb begin
+      eof_written[lane][EOF_COUNT_W-1] = eof_gray_synced[EOF_COUNT_W-1];
+      for (int bit_index = EOF_COUNT_W - 2; bit_index >= 0; bit_index--) begin
+        eof_written[lane][bit_index] = eof_gray_synced[bit_index] ^ eof_written[lane][bit_index+1];
+      end
+    end
+
     `MTN_ASSERT_NEVER(WordRefused, lane_valid_i[lane] && !lane_ready_o[lane], rx_clk_i, rx_rst_ni)
     `MTN_ASSERT_NEVER(SideWithoutWord, side_ready[lane] && !side_valid[lane], clk_i, rst_ni)
   end
@@ -127,13 +170,15 @@ module mtn_rx_crossing
       .data_ready_o (data_ready),
       .data_active_i(data_active),
       .data_flush_i (data_flush),
+      .eof_written_i(eof_written),
       .side_valid_i (side_valid),
       .side_i       (side_word),
       .side_ready_o (side_ready),
       .rx_valid_o   (rx_valid_o),
       .rx_word_o    (rx_word_o),
       .rx_ready_i   (rx_ready_i),
-      .rx_flush_o   (rx_flush_o)
+      .rx_flush_o   (rx_flush_o),
+      .rx_lost_o    (rx_lost_o)
   );
 
 endmodule

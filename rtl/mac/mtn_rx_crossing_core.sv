@@ -15,20 +15,22 @@ module mtn_rx_crossing_core
     // verilator lint_on SYNCASYNCNET
 
     // CROSSING FIFO HEADS
-    input  logic           [1:0]                data_valid_i,
-    input  rx_cross_word_t [1:0]                data_i,
-    output logic           [1:0]                data_ready_o,
-    input  logic           [1:0]                data_active_i,
-    input  logic           [1:0]                data_flush_i,
-    input  logic           [1:0]                side_valid_i,
-    input  logic           [1:0][RX_SIDE_W-1:0] side_i,
-    output logic           [1:0]                side_ready_o,
+    input  logic           [1:0]                  data_valid_i,
+    input  rx_cross_word_t [1:0]                  data_i,
+    output logic           [1:0]                  data_ready_o,
+    input  logic           [1:0]                  data_active_i,
+    input  logic           [1:0]                  data_flush_i,
+    input  logic           [1:0][EOF_COUNT_W-1:0] eof_written_i,
+    input  logic           [1:0]                  side_valid_i,
+    input  logic           [1:0][  RX_SIDE_W-1:0] side_i,
+    output logic           [1:0]                  side_ready_o,
 
     // CORE LANES
-    output logic       [1:0] rx_valid_o,
-    output lane_word_t [1:0] rx_word_o,
-    input  logic       [1:0] rx_ready_i,
-    output logic             rx_flush_o
+    output logic       [          1:0] rx_valid_o,
+    output lane_word_t [          1:0] rx_word_o,
+    input  logic       [          1:0] rx_ready_i,
+    output logic                       rx_flush_o,
+    output logic       [RX_LOST_W-1:0] rx_lost_o
 );
 
   localparam int unsigned LANE_DEPTH = RAM_DEPTH / 2;
@@ -85,18 +87,32 @@ module mtn_rx_crossing_core
   end
 
   // LANE STATE
-  logic          [1:0]                     pending_q;  // rx reset seen, waiting for the flush pulse
-  logic          [1:0]                     cut_q;  // part of the cut frame was already read
-  logic          [1:0]                     passed;
-  logic          [1:0]                     inflight_q;
-  logic          [1:0]                     read_grant;
-  logic          [1:0]                     want_read;
-  logic          [1:0]                     out_in_frame_q;
-  logic          [1:0]                     shown_q;
-  logic          [1:0]                     waiting;
-  logic          [1:0]                     present;
-  logic          [1:0]                     delivered;
-  logic                                    flush_q;
+  logic [          1:0]                  pending_q;  // rx reset seen, waiting for the flush pulse
+  logic [          1:0]                  cut_q;  // part of the cut frame was already read
+  logic [          1:0]                  passed;
+  logic [          1:0]                  inflight_q;
+  logic [          1:0]                  read_grant;
+  logic [          1:0]                  want_read;
+  logic [          1:0]                  out_in_frame_q;
+  logic [          1:0]                  shown_q;
+  logic [          1:0]                  waiting;
+  logic [          1:0]                  present;
+  logic [          1:0]                  delivered;
+  logic                                  flush_q;
+  logic [          1:0][EOF_COUNT_W-1:0] eof_moved_q;  // eof words written into the RAM
+  logic [          1:0][EOF_COUNT_W-1:0] lost_q;  // ended frames flushed from the crossing
+  logic [          1:0][EOF_COUNT_W-1:0] reported;
+  logic [RX_LOST_W-1:0]                  rx_lost_q;
+
+  // A cut frame that the core has started and that had ended on the wire is
+  // the first of the lost frames, and the store already counts it as its
+  // partial frame.
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      reported[lane] = lost_q[lane] - EOF_COUNT_W'(cut_q[lane] && out_in_frame_q[lane] &&
+                                                    (lost_q[lane] != '0));
+    end
+  end
   logic                                    flush_now;
 
   logic          [1:0][BUFFER_COUNT_W-1:0] buffer_count;
@@ -143,8 +159,12 @@ module mtn_rx_crossing_core
       out_in_frame_q <= '0;
       shown_q        <= '0;
       flush_q        <= 1'b0;
+      eof_moved_q    <= '0;
+      lost_q         <= '0;
+      rx_lost_q      <= '0;
     end else begin
-      flush_q <= flush_now;
+      flush_q   <= flush_now;
+      rx_lost_q <= flush_now ? RX_LOST_W'(reported[0]) + RX_LOST_W'(reported[1]) : '0;
       for (int lane = 0; lane < 2; lane++) begin
         // write side
         if (!data_active_i[lane]) begin
@@ -156,6 +176,20 @@ module mtn_rx_crossing_core
           wr_ptr_q[lane] <= wr_ptr_q[lane] + 1'b1;
           if (!write_side[lane] && data_i[lane].eof) begin
             boundary_q[lane] <= wr_ptr_q[lane] + 1'b1;
+          end
+        end
+
+        // Ended frames that the flush took are the eof words written on the
+        // rx side and never moved. The moved count then catches up.
+        if (data_flush_i[lane]) begin
+          lost_q[lane]      <= eof_written_i[lane] - eof_moved_q[lane];
+          eof_moved_q[lane] <= eof_written_i[lane];
+        end else begin
+          if (flush_now) begin
+            lost_q[lane] <= '0;
+          end
+          if (write_grant[lane] && !write_side[lane] && data_i[lane].eof) begin
+            eof_moved_q[lane] <= eof_moved_q[lane] + 1'b1;
           end
         end
 
@@ -310,6 +344,7 @@ module mtn_rx_crossing_core
   end
 
   assign rx_flush_o = flush_q;
+  assign rx_lost_o  = rx_lost_q;
 
   // ASSERTIONS
   `MTN_ASSERT_NEVER(TwoWrites, write_grant == 2'b11, clk_i, rst_ni)

@@ -23,6 +23,7 @@ package mtn_pkg;
   localparam int unsigned WORDS_PER_CELL = CELL_BYTES / WORD_BYTES;
   localparam int unsigned HEADER_W = 8 * CELL_BYTES;
   localparam int unsigned LEN_W = 14;  // frame length in bytes, FCS excluded
+  localparam int unsigned RX_LOST_W = 5;  // ended frames an rx reset flushed from a port's lanes
   localparam int unsigned MAX_FRAME_BYTES = 2000;  // stored bytes of a host frame, tags included
   localparam int unsigned MAX_LENGTH_LIMIT = 2048;  // MAC maximum length with FCS, 32 cells
   localparam int unsigned MAX_STORED_BYTES = MAX_LENGTH_LIMIT - 4;  // frame from a line port

@@ -134,6 +134,7 @@ module mtn_switch_core
   lane_word_t [N_LANES-1:0]                    lane_word;
   logic       [N_LANES-1:0]                    lane_ready;
   logic       [N_LINE_PORTS-1:0]               rx_flush;
+  logic       [N_LINE_PORTS-1:0][RX_LOST_W-1:0] rx_lost;
   logic       [2*N_LINE_PORTS-1:0]             txl_valid;
   lane_word_t [2*N_LINE_PORTS-1:0]             txl_word;
   logic       [2*N_LINE_PORTS-1:0]             txl_ready;
@@ -237,6 +238,7 @@ module mtn_switch_core
       .rx_word_o    (lane_word[2*p+:2]),
       .rx_ready_i   (lane_ready[2*p+:2]),
       .rx_flush_o   (rx_flush[p]),
+      .rx_lost_o    (rx_lost[p]),
       .tx_valid_i   (txl_valid[2*p+:2]),
       .tx_word_i    (txl_word[2*p+:2]),
       .tx_ready_o   (txl_ready[2*p+:2]),
@@ -366,6 +368,7 @@ module mtn_switch_core
     .lane_word_i    (lane_word),
     .lane_ready_o   (lane_ready),
     .rx_flush_i     (rx_flush),
+    .rx_lost_i      (rx_lost),
     .hdr_valid_o    (hdr_valid),
     .hdr_o          (hdr),
     .dec_valid_i    (dec_valid),
