@@ -77,6 +77,7 @@ module mac_bench #(
   lane_word_t [     1:0]                          rx_word;
   logic       [     1:0]                          rx_ready = 2'b11;
   logic                                           rx_flush;
+  logic       [RX_LOST_W-1:0]                     rx_lost;
   logic       [     1:0]                          tx_valid = '0;
   lane_word_t [     1:0]                          tx_word = '0;
   logic       [     1:0]                          tx_ready;
@@ -1661,11 +1662,14 @@ module mac_bench #(
   longint unsigned cross_sof_cycle;
   longint unsigned cross_eof_cycle;
   int unsigned     ram_sofs = 0;  // sof words into the express half of the RAM
+  int unsigned     lost_frames = 0;  // ended frames that the port reports lost
   int unsigned     ram_eofs = 0;
   longint unsigned data_flush_cycle;
 
   always @(posedge clk) begin
     core_cycle <= core_cycle + 1;
+    if (rx_lost != 0 && !rx_flush) fail("rx lost count outside a flush pulse");
+    lost_frames += int'(rx_lost);
     if (dut.u_rx_crossing.u_core.write_grant[0] && !dut.u_rx_crossing.u_core.write_side[0]) begin
       if (dut.u_rx_crossing.data_word[0].sof) ram_sofs++;
       if (dut.u_rx_crossing.data_word[0].eof) ram_eofs++;
@@ -1697,9 +1701,13 @@ module mac_bench #(
   // order, and the two frames sent after the flush must carry their own
   // lengths and timestamps.
   task automatic sweep_check(input string where, input bytes_t sent[2], input int unsigned flushes,
-                             input int unsigned complete);
+                             input int unsigned complete, input int unsigned ended,
+                             input int unsigned lost);
     int unsigned next;
     if (flushes != 1) fail($sformatf("%s: %0d rx flush pulses, expected 1", where, flushes));
+    if (rx_loose_good.size() + lost != ended)
+      fail($sformatf("%s: %0d frames delivered and %0d counted lost of %0d ended", where,
+                     rx_loose_good.size(), lost, ended));
     if (rx_loose_errors != 0)
       fail($sformatf("%s: %0d frames with an error", where, rx_loose_errors));
     if (rx_loose_good.size() != complete)
@@ -1734,6 +1742,7 @@ module mac_bench #(
     int unsigned sofs;
     int unsigned eofs;
     int unsigned ram_eofs_before;
+    int unsigned lost_before;
     int unsigned flushes;
     string       where;
     sent[0]  = make_frame(70, 16'h0800);
@@ -1744,6 +1753,7 @@ module mac_bench #(
     sofs = cross_sofs;
     eofs = cross_eofs;
     ram_eofs_before = ram_eofs;
+    lost_before = lost_frames;
     foreach (sent[index]) begin
       queue_frame(with_fcs(sent[index]), mark);
       queue_gap(12);
@@ -1781,7 +1791,8 @@ module mac_bench #(
     wait_rx_sent();
     repeat (60) @(posedge clk);
     where = $sformatf("rx reset %0d cycles after a sof, %s", delay, at_end ? "end" : "start");
-    sweep_check(where, sent, flushes, ram_eofs - ram_eofs_before);
+    sweep_check(where, sent, flushes, ram_eofs - ram_eofs_before, cross_eofs - eofs,
+                lost_frames - lost_before);
   endtask
 
   // The core is held with a complete frame and the next frame's first words
@@ -1793,6 +1804,8 @@ module mac_bench #(
     int              mark;
     int unsigned     sofs;
     int unsigned     ram_eofs_before;
+    int unsigned     eofs;
+    int unsigned     lost_before;
     int unsigned     flushes;
     longint unsigned reset_cycle;
     sent[0]  = make_frame(70, 16'h0800);
@@ -1803,6 +1816,8 @@ module mac_bench #(
     rx_hold = 1;
     sofs = ram_sofs;
     ram_eofs_before = ram_eofs;
+    eofs = cross_eofs;
+    lost_before = lost_frames;
     foreach (sent[index]) begin
       queue_frame(with_fcs(sent[index]), mark);
       queue_gap(12);
@@ -1833,7 +1848,63 @@ module mac_bench #(
     wait_rx_sent();
     repeat (60) @(posedge clk);
     sweep_check($sformatf("rx reset with the core let go %0d cycles after it", release_delay), sent,
-                flushes, ram_eofs - ram_eofs_before);
+                flushes, ram_eofs - ram_eofs_before, cross_eofs - eofs, lost_frames - lost_before);
+  endtask
+
+  // Five frames fill the express half with the core held, and two short
+  // frames end on the wire behind them, so an rx reset flushes ended frames
+  // from the crossing. Each ended frame is delivered, counted lost by the
+  // port or counted as a lane overflow.
+  task automatic scenario_rx_reset_lost();
+    bytes_t      sent           [$];
+    int          mark;
+    int unsigned lost_before;
+    int unsigned flushes;
+    logic [31:0] overflow_before;
+    logic [31:0] overflow;
+    reg_access(1'b0, REG_RX_OVERFLOW, '0, overflow_before);
+    rx_loose = 1;
+    rx_loose_good.delete();
+    rx_loose_errors = 0;
+    rx_hold = 1;
+    lost_before = lost_frames;
+    for (int index = 0; index < 7; index++) begin
+      sent.push_back(make_frame(index < 5 ? 70 : 60, 16'h0800));
+      queue_frame(with_fcs(sent[index]), mark);
+      queue_gap(12);
+    end
+    wait_rx_sent();
+    repeat (20) @(posedge clk);
+    flushes = 0;
+    fork
+      begin
+        rx_rst_n <= 1'b0;
+        repeat (4) @(posedge rx_clk);
+        rx_rst_n <= 1'b1;
+        repeat (300) @(posedge clk);
+        rx_hold = 0;
+      end
+      begin
+        repeat (800) begin
+          @(posedge clk);
+          if (rx_flush) flushes++;
+        end
+      end
+    join
+    repeat (60) @(posedge clk);
+    reg_access(1'b0, REG_RX_OVERFLOW, '0, overflow);
+    if (flushes != 1) fail($sformatf("%0d rx flush pulses after an rx reset, expected 1", flushes));
+    if (lost_frames == lost_before) fail("no ended frame counted lost by an rx reset");
+    if (rx_loose_good.size() + (lost_frames - lost_before) + (overflow - overflow_before) != 7)
+      fail($sformatf("%0d frames delivered, %0d lost and %0d overflows of 7 ended",
+                     rx_loose_good.size(), lost_frames - lost_before, overflow - overflow_before));
+    foreach (rx_loose_good[index])
+      if (rx_loose_good[index] != sent[index])
+        fail($sformatf("frame %0d delivered out of order", index));
+    rx_loose = 0;
+    rx_loose_good.delete();
+    send_rx(make_frame(100, 16'h0800), SEND_GOOD);
+    wait_rx_drained();
   endtask
 
   task automatic scenario_rx_reset_sweep();
@@ -2818,6 +2889,8 @@ module mac_bench #(
     // the reset tails of the sweep leave uncertain
     $display("%s: rx reset swept over frame starts and ends", NAME);
     scenario_rx_reset_sweep();
+    $display("%s: rx reset with ended frames in the crossing", NAME);
+    scenario_rx_reset_lost();
     $display("%s: core reset", NAME);
     scenario_core_reset();
     $display("%s: core reset with the rx path full", NAME);
