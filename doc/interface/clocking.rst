@@ -41,11 +41,13 @@ Domains
 Line clocks may differ from their nominal frequency by up to 100 ppm and
 have no phase relation to the core clock or to each other.
 
-One register set breaks the rule that a domain's logic takes its own reset.
-The port's count of tx records written per lane runs on the tx clock but is
-reset by the core reset, through a reset synchronizer on the tx clock, so
-that it keeps its value through a tx reset and the core can read how many
-records the reset flushed.
+Two register sets break the rule that a domain's logic takes its own reset.
+The port's count of tx records written per lane runs on the tx clock, and
+its count of ``eof`` words written per rx lane runs on the rx clock. Both
+are reset by the core reset, through a reset synchronizer on their own
+clock, so that they keep their value through a reset of their domain and the
+core can tell how many records or frames that reset flushed. Each crosses
+to the core in Gray code through a two-flop synchronizer.
 
 Reset synchronizer
 ------------------
@@ -208,10 +210,17 @@ Latency
 A word is shown on ``rx_valid_o`` 3 core cycles after the data FIFO shows
 it to the core side, and the first and last words of a frame take 4, because
 their sideband entry goes first. On the express lane these figures are
-exact while the core takes the words. A preemptable word can wait one more
-cycle for each of the write and the read. With the crossing FIFO's own 2 to
-3 core clocks, the last word of an express frame reaches the core at most 7
+exact while the core takes the words. With the crossing FIFO's own 2 to 3
+core clocks, the last word of an express frame reaches the core at most 7
 core cycles after it enters the crossing.
+
+A preemptable word waits for every RAM write and read of the express lane
+ahead of it, so its added latency is the express lane's backlog rather than
+a fixed figure. When the express half frees up after a stall, the express
+lane writes the words of its data FIFO (up to 8 on a 10 Gb/s port, 4 on a
+1 Gb/s port) and their sideband entries back to back, which takes about 12
+cycles on a 10 Gb/s port. Its reads take priority in the same way while the
+core takes express words, up to the 32 entries of its half.
 
 Resets
 ~~~~~~
@@ -224,13 +233,15 @@ Resets
 * Rx reset: each lane goes back to its last frame boundary. When the data
   FIFO of a lane has flushed (``rd_flush_o``), the RAM entries of the frame
   that was being received are removed from the lane's half. Complete frames
-  ahead of that frame stay.
-* If no word of the cut frame had been read from the RAM, the frame is
-  removed whole. It is the frame on the wire, which is not counted. The lane
-  finishes the frame that it is delivering, if any, and then waits.
-* If words of the cut frame had been read from the RAM, the lane delivers
-  the words already read and then waits, because the core holds part of the
-  frame.
+  ahead of that frame stay. The lane reads nothing from the RAM in the cycle
+  of its flush, so the cut is taken against a read pointer that does not
+  move, and the write pointer never goes behind the read pointer.
+* If no entry of the cut frame had been read from the RAM, the frame is
+  removed whole. The lane finishes the frame that it is delivering, if any,
+  and then waits.
+* If entries of the cut frame had been read from the RAM, the lane delivers
+  the words already read and then waits, because the core can hold part of
+  the frame.
 * When both lanes of the port wait, ``rx_flush_o`` pulses once and both
   lanes go on, at a frame boundary. The store drops its partial frame and
   the frames in its staging on that pulse and counts each as a port-reset
@@ -239,9 +250,27 @@ Resets
   so a flush that the two lanes see a cycle apart cannot stop the port.
 * ``rx_flush_o`` also pulses once after every core reset, once the FIFOs
   are back in service.
-* A reset of either side in the middle of a sideband and word pair leaves no
-  sideband entry in the RAM without its word, because the entry belongs to
-  the frame that the reset cuts.
+* Frames that had ended on the wire can be lost in the flush, in the data
+  FIFO or as the cut frame whose last word had not reached the RAM. Each
+  lane counts the ``eof`` words written into its data FIFO, 4 bits in the
+  rx domain, and the core side counts those that it writes into the RAM.
+  At the lane's flush the difference is the number of ended frames lost,
+  and the core side then takes the rx count as its own. ``rx_lost_o``
+  gives the sum over both lanes in the ``rx_flush_o`` pulse. A cut frame
+  that the core has started is counted by the store as its partial frame,
+  so it is left out of ``rx_lost_o``. The frame still on the wire has no
+  ``eof`` word and is not counted.
+* A sideband entry moves into the RAM only while its word is at the head of
+  the data FIFO, and the word follows in the next write of the lane. A
+  reset that takes the data FIFO out of service between the two leaves the
+  entry in the cut frame, which is removed. If the entry had already been
+  read, it is dropped on the flush pulse with the rest of the cut frame.
+* The sideband FIFO can leave and rejoin service a cycle apart from the
+  data FIFO. Its entries cannot move while the data FIFO is out of service,
+  and the MAC writes neither FIFO until both are back in service, so the
+  removal needs only the data FIFO's flush. Each ``sof`` or ``eof`` word
+  that leaves the crossing carries the sideband entry written with it on
+  the MAC side.
 
 Tx lane path
 ------------
