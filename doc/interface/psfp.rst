@@ -286,13 +286,19 @@ judged by the current state. With no oper list running, a frame is judged by
 the admin state.
 
 While an oper list runs, a frame whose timestamp carries another step epoch
-than the master time is judged by the state that the gate showed at its
-last step edge, with that state's octets left, however many changes came
-after the step. Every enabled gate keeps that state from the step edge
-until the next step or until it is disabled. A gate placed just before the
-end of an entry thus still judges a frame of the old epoch by the state at
-its SFD. A gate that has not seen a step since it was enabled judges such a
-frame by its previous state.
+than the master time is judged on the time before the last step, however
+many changes came after it. At the step edge every enabled gate keeps the
+state that it showed, the time of its last change ahead of the step and the
+state before that change, each state with its octets left. A frame of the
+old epoch is judged by the state before that change when its SFD time is
+before it, and by the state shown at the step edge otherwise. Where the
+state before that change was already forgotten at the step edge, every frame
+of the old epoch is judged by the state shown at the step edge. The gate
+keeps these from the step edge until the next step or until it is disabled.
+A gate placed just before the end of an entry thus still judges a frame of
+the old epoch by the state at its SFD, and so does a gate stepped soon after
+the start of an entry. A gate that has not seen a step since it was enabled
+judges such a frame by its previous state.
 
 A frame charges the octets left of the entry that judged it, and the error
 closes below are set by what that state shows. The outcome does not depend
