@@ -49,6 +49,7 @@ module mtn_psfp_gate_state
     input logic [  GATE_W-1:0] charge_gate_i,
     input logic                charge_previous_i,
     input logic                charge_step_i,
+    input logic                charge_step_previous_i,
     input logic [OCTETS_W-1:0] charge_octets_i,
 
     output logic          [N_STREAM_GATES-1:0]               running_o,
@@ -70,7 +71,11 @@ module mtn_psfp_gate_state
     output logic          [N_STREAM_GATES-1:0][OCTETS_W-1:0] previous_left_o,
     output logic          [N_STREAM_GATES-1:0]               stepped_o,
     output gate_state_t   [N_STREAM_GATES-1:0]               step_state_o,
-    output logic          [N_STREAM_GATES-1:0][OCTETS_W-1:0] step_left_o
+    output logic          [N_STREAM_GATES-1:0][OCTETS_W-1:0] step_left_o,
+    output gate_instant_t [N_STREAM_GATES-1:0]               step_last_o,
+    output gate_state_t   [N_STREAM_GATES-1:0]               step_previous_o,
+    output logic          [N_STREAM_GATES-1:0]               step_previous_valid_o,
+    output logic          [N_STREAM_GATES-1:0][OCTETS_W-1:0] step_previous_left_o
 );
 
   localparam int unsigned AGE_W = 2;
@@ -93,6 +98,10 @@ module mtn_psfp_gate_state
     logic                         stepped_q;  // the state at the last step edge is kept
     gate_state_t                  step_state_q;
     logic          [OCTETS_W-1:0] step_left_q;
+    gate_instant_t                step_last_q;  // the last change ahead of the step
+    gate_state_t                  step_previous_q;
+    logic                         step_previous_valid_q;
+    logic          [OCTETS_W-1:0] step_previous_left_q;
     gate_state_t                  next_q;
     logic          [ ENTRY_W-1:0] next_index_q;
     psfp_time_t                   next_time_q;
@@ -114,6 +123,7 @@ module mtn_psfp_gate_state
     logic          [OCTETS_W-1:0] left_charged;
     logic          [OCTETS_W-1:0] previous_charged;
     logic          [OCTETS_W-1:0] step_charged;
+    logic          [OCTETS_W-1:0] step_previous_charged;
     logic                         charged;
 
     assign shown = running_q ? current_q : '{
@@ -135,39 +145,47 @@ module mtn_psfp_gate_state
         left_q - charge_octets_i : left_q;
     assign previous_charged = (charged && charge_previous_i) ? previous_left_q - charge_octets_i :
         previous_left_q;
-    assign step_charged = (charged && charge_step_i) ? step_left_q - charge_octets_i : step_left_q;
+    assign step_charged = (charged && charge_step_i && !charge_step_previous_i) ?
+        step_left_q - charge_octets_i : step_left_q;
+    assign step_previous_charged = (charged && charge_step_i && charge_step_previous_i) ?
+        step_previous_left_q - charge_octets_i : step_previous_left_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        running_q       <= 1'b0;
-        pending_q       <= 1'b0;
-        accepted_q      <= 1'b0;
-        bank_q          <= 1'b0;
-        next_valid_q    <= 1'b0;
-        next_new_q      <= 1'b0;
-        next_long_q     <= 1'b0;
-        stepped_q       <= 1'b0;
-        step_state_q    <= '0;
-        step_left_q     <= '0;
-        next_q          <= '0;
-        next_index_q    <= '0;
-        next_time_q     <= '0;
-        current_q       <= '0;
-        index_q         <= '0;
-        previous_q      <= '0;
-        last_q          <= '0;
-        age_q           <= AGE_FORGOTTEN;
-        left_q          <= '0;
-        previous_left_q <= '0;
-        shadow_valid_q  <= 1'b0;
-        shadow_new_q    <= 1'b0;
-        shadow_q        <= '0;
-        shadow_index_q  <= '0;
-        from_place_q    <= 1'b0;
+        running_q             <= 1'b0;
+        pending_q             <= 1'b0;
+        accepted_q            <= 1'b0;
+        bank_q                <= 1'b0;
+        next_valid_q          <= 1'b0;
+        next_new_q            <= 1'b0;
+        next_long_q           <= 1'b0;
+        stepped_q             <= 1'b0;
+        step_state_q          <= '0;
+        step_left_q           <= '0;
+        step_last_q           <= '0;
+        step_previous_q       <= '0;
+        step_previous_valid_q <= 1'b0;
+        step_previous_left_q  <= '0;
+        next_q                <= '0;
+        next_index_q          <= '0;
+        next_time_q           <= '0;
+        current_q             <= '0;
+        index_q               <= '0;
+        previous_q            <= '0;
+        last_q                <= '0;
+        age_q                 <= AGE_FORGOTTEN;
+        left_q                <= '0;
+        previous_left_q       <= '0;
+        shadow_valid_q        <= 1'b0;
+        shadow_new_q          <= 1'b0;
+        shadow_q              <= '0;
+        shadow_index_q        <= '0;
+        from_place_q          <= 1'b0;
       end else begin
-        left_q          <= left_charged;
-        previous_left_q <= previous_charged;
-        step_left_q     <= step_charged;
+        left_q               <= left_charged;
+        previous_left_q      <= previous_charged;
+        step_left_q          <= step_charged;
+        step_previous_left_q <= step_previous_charged;
         if (second_tick_i && (age_q != AGE_FORGOTTEN)) age_q <= age_q + 1'b1;
 
         if (!enable_i[g]) begin
@@ -222,17 +240,23 @@ module mtn_psfp_gate_state
 
           // STEP EDGE
           // Every enabled gate counts the step as a change, so frames from
-          // before it are judged by the state that it left.
+          // before it are judged by the state that it left. The last change
+          // ahead of the step is kept with the state before it, because a
+          // frame of the old epoch can have its SFD before that change.
           if (step_take_i) begin
-            previous_q      <= shown;
-            previous_left_q <= left_charged;
-            stepped_q       <= 1'b1;
-            step_state_q    <= shown;
-            step_left_q     <= left_charged;
-            last_q          <= step_instant;
-            age_q           <= '0;
-            shadow_valid_q  <= 1'b0;
-            left_q          <= shown.octet_max;
+            previous_q            <= shown;
+            previous_left_q       <= left_charged;
+            stepped_q             <= 1'b1;
+            step_state_q          <= shown;
+            step_left_q           <= left_charged;
+            step_last_q           <= last_q;
+            step_previous_q       <= previous_q;
+            step_previous_valid_q <= (age_q != AGE_FORGOTTEN);
+            step_previous_left_q  <= previous_charged;
+            last_q                <= step_instant;
+            age_q                 <= '0;
+            shadow_valid_q        <= 1'b0;
+            left_q                <= shown.octet_max;
             if (shadow_valid_q) begin
               current_q    <= shadow_q;
               index_q      <= shadow_index_q;
@@ -252,26 +276,30 @@ module mtn_psfp_gate_state
       end
     end
 
-    assign running_o[g]        = running_q;
-    assign pending_o[g]        = pending_q;
-    assign accepted_o[g]       = accepted_q;
-    assign bank_o[g]           = bank_q;
-    assign next_valid_o[g]     = next_valid_q;
-    assign next_time_o[g]      = next_time_q;
-    assign next_long_o[g]      = next_long_q;
-    assign stepped_o[g]        = stepped_q;
-    assign step_state_o[g]     = step_state_q;
-    assign step_left_o[g]      = step_left_q;
-    assign refill_o[g]         = enable_i[g] && running_q && !next_valid_q;
-    assign from_place_o[g]     = from_place_q;
-    assign placed_o[g]         = shadow_valid_q;
-    assign shown_o[g]          = shown;
-    assign index_o[g]          = index_q;
-    assign previous_o[g]       = previous_q;
-    assign previous_valid_o[g] = (age_q != AGE_FORGOTTEN);
-    assign last_change_o[g]    = last_q;
-    assign left_o[g]           = left_q;
-    assign previous_left_o[g]  = previous_left_q;
+    assign running_o[g]             = running_q;
+    assign pending_o[g]             = pending_q;
+    assign accepted_o[g]            = accepted_q;
+    assign bank_o[g]                = bank_q;
+    assign next_valid_o[g]          = next_valid_q;
+    assign next_time_o[g]           = next_time_q;
+    assign next_long_o[g]           = next_long_q;
+    assign stepped_o[g]             = stepped_q;
+    assign step_state_o[g]          = step_state_q;
+    assign step_left_o[g]           = step_left_q;
+    assign step_last_o[g]           = step_last_q;
+    assign step_previous_o[g]       = step_previous_q;
+    assign step_previous_valid_o[g] = step_previous_valid_q;
+    assign step_previous_left_o[g]  = step_previous_left_q;
+    assign refill_o[g]              = enable_i[g] && running_q && !next_valid_q;
+    assign from_place_o[g]          = from_place_q;
+    assign placed_o[g]              = shadow_valid_q;
+    assign shown_o[g]               = shown;
+    assign index_o[g]               = index_q;
+    assign previous_o[g]            = previous_q;
+    assign previous_valid_o[g]      = (age_q != AGE_FORGOTTEN);
+    assign last_change_o[g]         = last_q;
+    assign left_o[g]                = left_q;
+    assign previous_left_o[g]       = previous_left_q;
 
     // The entry that a gate takes never lies before the cycle in which it
     // is taken, unless the engine loaded it late.

@@ -196,6 +196,7 @@ module mtn_psfp_gates
   logic                                             charge_valid;
   logic                                             charge_previous;
   logic                                             charge_step;
+  logic                                             charge_step_previous;
 
   logic          [N_STREAM_GATES-1:0]               running;
   logic          [N_STREAM_GATES-1:0]               pending;
@@ -207,6 +208,10 @@ module mtn_psfp_gates
   logic          [N_STREAM_GATES-1:0]               stepped;
   gate_state_t   [N_STREAM_GATES-1:0]               step_state;
   logic          [N_STREAM_GATES-1:0][OCTETS_W-1:0] step_left;
+  gate_instant_t [N_STREAM_GATES-1:0]               step_last;
+  gate_state_t   [N_STREAM_GATES-1:0]               step_previous;
+  logic          [N_STREAM_GATES-1:0]               step_previous_valid;
+  logic          [N_STREAM_GATES-1:0][OCTETS_W-1:0] step_previous_left;
   logic          [N_STREAM_GATES-1:0]               refill;
   logic          [N_STREAM_GATES-1:0]               from_place;
   logic          [N_STREAM_GATES-1:0]               placed;
@@ -221,56 +226,61 @@ module mtn_psfp_gates
   mtn_psfp_gate_state #(
       .N_STREAM_GATES(N_STREAM_GATES)
   ) u_state (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .clock_i          (gate_clock),
-      .second_tick_i    (second_tick),
-      .step_take_i      (step_take),
-      .placing_i        (step_armed_q),
-      .enable_i         (enable),
-      .admin_i          (admin),
-      .change_start_i   (change_start),
-      .change_stop_i    (change_stop),
-      .change_gate_i    (change_gate),
-      .load_valid_i     (load_valid),
-      .load_gate_i      (load_gate),
-      .load_state_i     (load_state),
-      .load_index_i     (load_index),
-      .load_time_i      (load_time),
-      .load_first_new_i (load_first_new),
-      .load_long_i      (load_long),
-      .accept_valid_i   (accept_done),
-      .accept_gate_i    (accept_gate),
-      .place_valid_i    (place_valid),
-      .place_gate_i     (place_gate),
-      .place_state_i    (place_state),
-      .place_index_i    (place_index),
-      .place_first_new_i(place_first_new),
-      .charge_valid_i   (charge_valid),
-      .charge_gate_i    (check_gate_i),
-      .charge_previous_i(charge_previous),
-      .charge_step_i    (charge_step),
-      .charge_octets_i  (OCTETS_W'(check_sdu_i)),
-      .running_o        (running),
-      .pending_o        (pending),
-      .accepted_o       (accepted),
-      .bank_o           (bank),
-      .next_valid_o     (next_valid),
-      .next_time_o      (next_time),
-      .next_long_o      (next_long),
-      .refill_o         (refill),
-      .from_place_o     (from_place),
-      .placed_o         (placed),
-      .shown_o          (shown),
-      .index_o          (index),
-      .previous_o       (previous),
-      .previous_valid_o (previous_valid),
-      .last_change_o    (last_change),
-      .left_o           (left),
-      .previous_left_o  (previous_left),
-      .stepped_o        (stepped),
-      .step_state_o     (step_state),
-      .step_left_o      (step_left)
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .clock_i               (gate_clock),
+      .second_tick_i         (second_tick),
+      .step_take_i           (step_take),
+      .placing_i             (step_armed_q),
+      .enable_i              (enable),
+      .admin_i               (admin),
+      .change_start_i        (change_start),
+      .change_stop_i         (change_stop),
+      .change_gate_i         (change_gate),
+      .load_valid_i          (load_valid),
+      .load_gate_i           (load_gate),
+      .load_state_i          (load_state),
+      .load_index_i          (load_index),
+      .load_time_i           (load_time),
+      .load_first_new_i      (load_first_new),
+      .load_long_i           (load_long),
+      .accept_valid_i        (accept_done),
+      .accept_gate_i         (accept_gate),
+      .place_valid_i         (place_valid),
+      .place_gate_i          (place_gate),
+      .place_state_i         (place_state),
+      .place_index_i         (place_index),
+      .place_first_new_i     (place_first_new),
+      .charge_valid_i        (charge_valid),
+      .charge_gate_i         (check_gate_i),
+      .charge_previous_i     (charge_previous),
+      .charge_step_i         (charge_step),
+      .charge_step_previous_i(charge_step_previous),
+      .charge_octets_i       (OCTETS_W'(check_sdu_i)),
+      .running_o             (running),
+      .pending_o             (pending),
+      .accepted_o            (accepted),
+      .bank_o                (bank),
+      .next_valid_o          (next_valid),
+      .next_time_o           (next_time),
+      .next_long_o           (next_long),
+      .refill_o              (refill),
+      .from_place_o          (from_place),
+      .placed_o              (placed),
+      .shown_o               (shown),
+      .index_o               (index),
+      .previous_o            (previous),
+      .previous_valid_o      (previous_valid),
+      .last_change_o         (last_change),
+      .left_o                (left),
+      .previous_left_o       (previous_left),
+      .stepped_o             (stepped),
+      .step_state_o          (step_state),
+      .step_left_o           (step_left),
+      .step_last_o           (step_last),
+      .step_previous_o       (step_previous),
+      .step_previous_valid_o (step_previous_valid),
+      .step_previous_left_o  (step_previous_left)
   );
 
   // CONFIGURATION CHANGES
@@ -538,6 +548,10 @@ module mtn_psfp_gates
   logic check_enabled;
   logic check_previous;
   logic check_step;
+  gate_instant_t check_step_last;
+  logic [LAST_CHANGE_SEC_W-1:0] check_step_seconds;
+  logic check_step_earlier;
+  logic check_step_previous;
   gate_state_t check_state;
   logic check_limited;
   logic check_over;
@@ -557,8 +571,19 @@ module mtn_psfp_gates
   assign check_step = check_enabled && running[check_gate_i] && stepped[check_gate_i] &&
       check_other_epoch;
   assign check_previous = check_enabled && running[check_gate_i] && check_before && !check_step;
+
+  // An SFD of the old epoch is compared with the last change ahead of the
+  // step, on the time before the step.
+  assign check_step_last = step_last[check_gate_i];
+  assign check_step_seconds = check_ts_i.sec[LAST_CHANGE_SEC_W-1:0] - check_step_last.sec;
+  assign check_step_earlier = (check_step_seconds == '0) ? (check_ts_i.ns < check_step_last.ns) :
+      check_step_seconds[LAST_CHANGE_SEC_W-1];
+  assign check_step_previous = check_step && step_previous_valid[check_gate_i] &&
+      check_step_earlier;
+
   always_comb begin
-    if (check_step) check_state = step_state[check_gate_i];
+    if (check_step_previous) check_state = step_previous[check_gate_i];
+    else if (check_step) check_state = step_state[check_gate_i];
     else if (check_previous) check_state = previous[check_gate_i];
     else check_state = shown[check_gate_i];
   end
@@ -566,7 +591,8 @@ module mtn_psfp_gates
   assign check_limited = check_enabled && (check_state.octet_max != '0);
   // Both octet compares are formed ahead of the choice of entry.
   assign check_over = check_limited &&
-      (check_step ? (OCTETS_W'(check_sdu_i) > step_left[check_gate_i]) :
+      (check_step_previous ? (OCTETS_W'(check_sdu_i) > step_previous_left[check_gate_i]) :
+       check_step ? (OCTETS_W'(check_sdu_i) > step_left[check_gate_i]) :
        check_previous ? (OCTETS_W'(check_sdu_i) > previous_left[check_gate_i]) :
                         (OCTETS_W'(check_sdu_i) > left[check_gate_i]));
 
@@ -578,6 +604,7 @@ module mtn_psfp_gates
   assign charge_valid = check_valid_i && !check_fail_o && check_limited;
   assign charge_previous = check_previous;
   assign charge_step = check_step;
+  assign charge_step_previous = check_step_previous;
 
   assign set_invalid = check_valid_i && !check_open && cfg_q[check_gate_i].invalid_rx_enable &&
       !closed_invalid_q[check_gate_i];
