@@ -105,7 +105,10 @@ module tb_psfp #(
     frac = 33'(time_frac) + 33'(INCR_FRAC);
     next = time_ns + INCR_NS + longint'(frac[32]);
     if (step_pending && (next >= step_at_ns)) begin
-      for (int unsigned g = 0; g < N_GATES; g++) before_step[g] = gate_at(g, time_ns);
+      for (int unsigned g = 0; g < N_GATES; g++) begin
+        before_step[g] = gate_at(g, time_ns);
+        before_step_earlier[g] = gate_earlier(g, before_step[g], before_step_change[g]);
+      end
       generation++;
       stepped = 1'b1;
       step_point = step_negative ? step_at_ns - step_offset_ns : step_at_ns + step_offset_ns;
@@ -212,6 +215,8 @@ module tb_psfp #(
   longint unsigned step_point;
   longint generation;
   gate_view_t before_step[N_GATES];
+  gate_view_t before_step_earlier[N_GATES];  // the state before the last change ahead of the step
+  longint unsigned before_step_change[N_GATES];
 
   // The state of a gate at time t (ns) by the rules of the gate control list
   function automatic gate_view_t gate_at(int unsigned g, longint unsigned t);
@@ -266,18 +271,11 @@ module tb_psfp #(
     return view;
   endfunction
 
-  // The state that judges a frame checked at t_check whose SFD was at ts:
-  // the state at the last step edge when the SFD is of another step epoch,
-  // the state before the gate's last change when the SFD came before it,
-  // and the current state otherwise
-  function automatic gate_view_t gate_judged(int unsigned g, longint unsigned t_check,
-                                             longint unsigned ts, logic [EPOCH_W-1:0] ts_epoch);
-    gate_view_t current;
+  // The state before the change that started the current state, and the
+  // time of that change
+  function automatic gate_view_t gate_earlier(int unsigned g, gate_view_t current,
+                                              output longint unsigned last_change);
     gate_view_t earlier;
-    longint unsigned last_change;
-    current = gate_at(g, t_check);
-    if (!gates[g].enable || !gates[g].running || (t_check < gates[g].origin)) return current;
-    if (stepped && (ts_epoch != epoch)) return before_step[g];
     last_change = current.start;
     if (stepped && (step_point >= current.start)) begin
       last_change = step_point;
@@ -293,6 +291,27 @@ module tb_psfp #(
     end else begin
       earlier = gate_at(g, current.start - 1);
     end
+    return earlier;
+  endfunction
+
+  // The state that judges a frame checked at t_check whose SFD was at ts.
+  // An SFD of another step epoch is judged on the time before the step, by
+  // the state at the step edge or, when it came before the last change
+  // ahead of the step, by the state before that change. Otherwise the SFD
+  // is judged by the state before the gate's last change when it came
+  // before it, and by the current state after it.
+  function automatic gate_view_t gate_judged(int unsigned g, longint unsigned t_check,
+                                             longint unsigned ts, logic [EPOCH_W-1:0] ts_epoch);
+    gate_view_t current;
+    gate_view_t earlier;
+    longint unsigned last_change;
+    current = gate_at(g, t_check);
+    if (!gates[g].enable || !gates[g].running || (t_check < gates[g].origin)) return current;
+    if (stepped && (ts_epoch != epoch)) begin
+      if (before_step[g].entry >= 0 && ts < before_step_change[g]) return before_step_earlier[g];
+      return before_step[g];
+    end
+    earlier = gate_earlier(g, current, last_change);
     if ((ts_epoch != epoch) || (ts < last_change)) return earlier;
     return current;
   endfunction
@@ -1418,6 +1437,68 @@ module tb_psfp #(
     write_gate_control(G);
   endtask
 
+  // STEP AFTER AN ENTRY START
+  // Entries of 20 us, the shortest stream gate interval. The step comes
+  // 5 us into the second entry, and frames of the old epoch whose SFD fell
+  // 1 us before that entry are judged after the step by the first entry.
+  // The first round runs closed to open, the second open to closed.
+  task automatic test_gate_step_old_entry();
+    localparam int unsigned G = 7;
+    localparam int unsigned STREAM = 51;
+    longint unsigned entry_start;
+    longint unsigned sfd[$];
+    logic [EPOCH_W-1:0] old_epoch;
+    bit open[$];
+    int unsigned ipv[$];
+    $display("old epoch frames from the entry before the one at the step");
+    for (int unsigned round = 0; round < 2; round++) begin
+      clear_gate(G);
+      write_gate_control(G);
+      reg_write(gate_reg(G, G_COMMAND), 32'h6);
+      gates[G].enable = 1'b1;
+      gates[G].length = 2;
+      gates[G].cycle_ns = 40_000;
+      gates[G].list[0] = '{open: round, ipv_valid: 1, ipv: 2, octet_max: 0, interval: 20_000};
+      gates[G].list[1] = '{open: !round, ipv_valid: 1, ipv: 3, octet_max: 0, interval: 20_000};
+      write_gate_list(G);
+      write_gate_control(G);
+      clear_filter(STREAM);
+      filters[STREAM].gate = G;
+      write_filter(STREAM, 1'b1);
+      start_gate(G, now_ns() - 1_000);
+      while (gate_at(G, now_ns()).entry != 1 || (now_ns() - gate_at(G, now_ns()).start) < 3_000 ||
+             (now_ns() - gate_at(G, now_ns()).start) > 4_000) begin
+        @(negedge clk);
+      end
+      entry_start = gate_at(G, now_ns()).start;
+      sfd = '{entry_start - 1_000, entry_start + 500, entry_start - 19_000};
+      old_epoch = epoch;
+      @(negedge clk);
+      step_at_ns = now_ns() + 1000;
+      step_negative = 1'b0;
+      step_offset_ns = 100_000 * (round + 1) + 10_000;
+      step_pending = 1'b1;
+      while (step_pending) @(negedge clk);
+      drain();
+      observed.delete();
+      collect = 1'b1;
+      while (now_ns() < step_point + 6_000) @(negedge clk);
+      repeat (2) begin
+        foreach (sfd[i]) begin
+          send_sfd(STREAM, 2000, 1'b0, sfd[i], old_epoch);
+          open.push_back((i == 1) ? !round : round);
+          ipv.push_back((i == 1) ? 3 : 2);
+        end
+        idle(2000);
+      end
+      expect_collected(open, ipv, "old epoch frame from the entry before the step's");
+      open.delete();
+      ipv.delete();
+    end
+    clear_gate(G);
+    write_gate_control(G);
+  endtask
+
   // Changes on four gates without a running list, due at the Tc given
   task automatic pending_changes(input int unsigned first, input longint unsigned due,
                                  input longint unsigned spread);
@@ -2189,6 +2270,7 @@ module tb_psfp #(
     test_counter_clear(30);
     test_gate_cut();
     test_gate_step_edge();
+    test_gate_step_old_entry();
     test_gate_busy();
     test_gate_pending_steps();
     test_reset();
