@@ -140,11 +140,32 @@ if (1) begin : tb_top_psfp_change
         end
       end
       if (start < 0) states.push_back(current);
-      else begin
-        if (sfd_epoch == e && ts >= last_change - STAMP_NS) states.push_back(current);
-        if (sfd_epoch != e || ts < last_change + STAMP_NS) states.push_back(earlier);
+      else if (sfd_epoch == e) begin
+        if (ts >= last_change - STAMP_NS) states.push_back(current);
+        if (ts < last_change + STAMP_NS) states.push_back(earlier);
       end
     end
+    if (sfd_epoch != e && e > 0) before_step(edge_gate, e, ts, states);
+  endfunction
+
+  // An SFD of the epoch before the step is judged on the time before it: by
+  // the state at the step edge, or by the state before the last change ahead
+  // of the step when the SFD came before that change
+  function automatic void before_step(bit edge_gate, int e, longint ts, ref gate_t states[$]);
+    longint step_cycle = u_h.ptp.step_cycles[e-1];
+    longint edge_ns = u_h.ptp.ns_at(step_cycle - 1);
+    longint start = start_at(edge_ns, edge_gate);
+    gate_t shown = state_at(edge_ns, edge_gate);
+    gate_t earlier = start < 0 ? shown : state_at(start - 1, edge_gate);
+    if (e > 1) begin
+      longint landed = u_h.ptp.ns_at(u_h.ptp.step_cycles[e-2]);
+      if (landed >= start && landed <= edge_ns) begin
+        start = landed;
+        earlier = state_at(u_h.ptp.ns_at(u_h.ptp.step_cycles[e-2] - 1), edge_gate);
+      end
+    end
+    if (start < 0 || ts >= start - STAMP_NS) states.push_back(shown);
+    if (start >= 0 && ts < start + STAMP_NS) states.push_back(earlier);
   endfunction
 
   tb_frame sent_frames[int unsigned];
