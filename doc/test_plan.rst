@@ -282,7 +282,7 @@ Tests
        under load, and the stream counters match the model. The test prints
        the time from each frame's last byte to its queue (about 110 ns idle
        and 130 ns under load on seeds 1 and 2), which stays far inside the
-       3.5 us that the stream gate rules allow.
+       6.5 us that the stream gate rules allow.
      - CR-5
    * - ``tb_top_psfp_yellow``
      - Yellow frames of a color-aware meter with class 7 in its reserve and

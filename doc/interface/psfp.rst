@@ -226,13 +226,12 @@ change and raises the event.
 
 An old entry that Tc would cut is skipped, and the entry before it holds
 until Tc, when the entry would start less than 128 ns before Tc, or less
-than 20 us before Tc where its interval is 20 us or more. So a list whose
-entries all last the shortest stream gate interval of 20 us keeps every
-frame judged by the state at its SFD across a change (see judging a frame).
-The rule acts on entries that start after the acceptance, and an entry
-already in force then is cut at Tc whatever its length. Software that needs
-the rule for every entry asks for a Tc at least 21 us after the
-``ConfigChange`` write. The new list's entry 0 is taken at Tc exactly.
+than 23 us before Tc where its interval is 23 us or more. So a list whose
+entries all last the shortest stream gate interval keeps every frame judged
+by the state at its SFD across a change (see judging a frame). The rule acts
+on entries that start after the acceptance, and an entry already in force
+then is cut at Tc whatever its length. Software that needs the rule for
+every entry asks for a Tc at least 24 us after the ``ConfigChange`` write. The new list's entry 0 is taken at Tc exactly.
 
 Time steps
 ^^^^^^^^^^
@@ -303,12 +302,21 @@ judges such a frame by its previous state.
 A frame charges the octets left of the entry that judged it, and the error
 closes below are set by what that state shows. The outcome does not depend
 on the time that the frame waited for commit, as long as every entry of the
-list lasts at least the shortest stream gate interval of 20 us. That covers
-the longest frame at 1 Gb/s (2,048 bytes and the preamble, 16,448 ns) and an
-allowance of 3.5 us from its last byte to the policing request, which holds
-the 24 words that a 1 Gb/s lane and its MAC can buffer (3,072 ns) and the
-wait for a write slot and commit. A frame whose SFD came more than one change
-before its request is judged by the previous state.
+list lasts at least the shortest stream gate interval of 23 us. Software
+must keep to it, because the engine accepts entries down to 128 ns. The
+interval covers the longest frame at 1 Gb/s (2,048 bytes and the preamble,
+16,448 ns) and an allowance of 6.5 us from its last byte to the policing
+request. The allowance holds the words that a 1 Gb/s lane can buffer on the
+way to the write side (5,760 ns for 45 words) and the wait for a write slot
+and commit. The 45 words are:
+
+* 4 in the data FIFO of the receive lane crossing,
+* 31 of a long frame in the lane's half of the core-side RAM,
+* 2 in the crossing's output buffer,
+* 8 in the staging FIFO of the write side.
+
+A frame whose SFD came more than one change before its request is judged by
+the previous state.
 
 Shortest intervals
 ^^^^^^^^^^^^^^^^^^
@@ -321,7 +329,7 @@ Shortest intervals
    * - 128 ns
      - shortest entry accepted in a list, and every change lands within one
        core cycle of its time
-   * - 20 us
+   * - 23 us
      - every frame is judged by the state at its SFD time
 
 The 128 ns cover the refill rate. The engine refills one gate per cycle,
