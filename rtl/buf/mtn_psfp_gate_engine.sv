@@ -26,7 +26,7 @@ module mtn_psfp_gate_engine
     input logic       [N_STREAM_GATES-1:0] bank_i,
     input logic       [N_STREAM_GATES-1:0] next_valid_i,
     input psfp_time_t [N_STREAM_GATES-1:0] next_time_i,
-    input logic       [N_STREAM_GATES-1:0] next_long_i,   // prefetched entry of 20 us or more
+    input logic       [N_STREAM_GATES-1:0] next_long_i,   // prefetched entry of 23 us or more
 
     // step placement units
     input  logic            [N_UNITS-1:0]             unit_valid_i,

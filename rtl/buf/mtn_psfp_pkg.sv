@@ -89,7 +89,7 @@ package mtn_psfp_pkg;
   localparam int unsigned GATE_BANKS = 2;  // oper banks per gate
   localparam int unsigned GATE_MIN_NS = 128;  // shortest entry of a list
   localparam int unsigned GATE_SKIP_NS = 128;  // old entries cut shorter than this are skipped
-  localparam int unsigned GATE_JUDGE_NS = 20_000;  // shortest interval for judging at the SFD
+  localparam int unsigned GATE_JUDGE_NS = 23_000;  // shortest interval for judging at the SFD
   localparam int unsigned GATE_REFILL_CYCLES = 7;  // from a change to its refilled entry
   localparam int unsigned GATE_RESERVE_CYCLES = 8;  // one engine cycle in these is not a refill's
   localparam int unsigned GATE_ACCEPT_CYCLES = 300;
