@@ -546,12 +546,12 @@ module tb_psfp #(
 
   // Wire time from the SFD to the last byte at 1 or 10 Gb/s, with the FCS
   // and the preamble of the next frame, plus the wait for a write slot and
-  // commit, up to the 3.5 us that the shortest stream gate interval allows
+  // commit, up to the 6.5 us that the shortest stream gate interval allows
   function automatic longint unsigned sfd_lead_ns(int unsigned length);
     longint unsigned wire_ns;
     longint unsigned wait_ns;
     wire_ns = ($urandom_range(3) == 0) ? (longint'(length) + 12) * 8 / 10 : (longint'(length) + 12) * 8;
-    wait_ns = ($urandom_range(2) == 0) ? $urandom_range(3500, 400) : $urandom_range(400, 40);
+    wait_ns = ($urandom_range(2) == 0) ? $urandom_range(6500, 400) : $urandom_range(400, 40);
     return wire_ns + wait_ns;
   endfunction
 
@@ -1297,11 +1297,12 @@ module tb_psfp #(
   endtask
 
   // CHANGE THAT CUTS AN ENTRY
-  // Entries of 30 us, and a change 10 us into the closed one. That entry is
-  // skipped, so frames whose SFD falls in the open entry before it, or in
-  // the 10 us that it would have run, are judged open, even when their
+  // Two entries of entry_ns, and a change into_ns into the closed one. That
+  // entry is skipped when into_ns is below the shortest stream gate interval
+  // of 23 us, so frames whose SFD falls in the open entry before it, or in
+  // the time that it would have run, are judged open, even when their
   // request comes after the change.
-  task automatic test_gate_cut();
+  task automatic test_gate_cut(input int unsigned entry_ns, input int unsigned into_ns);
     localparam int unsigned G = 6;
     localparam int unsigned STREAM = 50;
     longint unsigned closed_start;
@@ -1310,24 +1311,24 @@ module tb_psfp #(
     bit open[$];
     int unsigned ipv[$];
     logic [31:0] value;
-    $display("a change 10 us into a 30 us entry");
+    $display("a change %0d ns into a %0d ns entry", into_ns, entry_ns);
     clear_gate(G);
     write_gate_control(G);
     reg_write(gate_reg(G, G_COMMAND), 32'h6);
     gates[G].enable = 1'b1;
     gates[G].length = 2;
-    gates[G].cycle_ns = 60_000;
-    gates[G].list[0] = '{open: 1, ipv_valid: 1, ipv: 3, octet_max: 0, interval: 30_000};
-    gates[G].list[1] = '{open: 0, ipv_valid: 0, ipv: 0, octet_max: 0, interval: 30_000};
+    gates[G].cycle_ns = 2 * entry_ns;
+    gates[G].list[0] = '{open: 1, ipv_valid: 1, ipv: 3, octet_max: 0, interval: entry_ns};
+    gates[G].list[1] = '{open: 0, ipv_valid: 0, ipv: 0, octet_max: 0, interval: entry_ns};
     write_gate_list(G);
     write_gate_control(G);
     clear_filter(STREAM);
     filters[STREAM].gate = G;
     write_filter(STREAM, 1'b1);
     start_gate(G, now_ns() - 1_000);
-    closed_start = gates[G].origin + 30_000;
-    while (closed_start < now_ns() + 30_000) closed_start += 60_000;
-    change = closed_start + 10_000;
+    closed_start = gates[G].origin + entry_ns;
+    while (closed_start < now_ns() + 30_000) closed_start += 2 * entry_ns;
+    change = closed_start + into_ns;
 
     // the new list from the change time on
     gates[G].list[0] = '{open: 0, ipv_valid: 0, ipv: 0, octet_max: 0, interval: 25_000};
@@ -1368,7 +1369,7 @@ module tb_psfp #(
     send_sfd(STREAM, 64, 1'b0, change + 100, epoch);
     open.push_back(1'b0);
     ipv.push_back(0);
-    expect_collected(open, ipv, "change into a 30 us entry");
+    expect_collected(open, ipv, $sformatf("change %0d ns into a %0d ns entry", into_ns, entry_ns));
     clear_gate(G);
     write_gate_control(G);
   endtask
@@ -1438,8 +1439,8 @@ module tb_psfp #(
   endtask
 
   // STEP AFTER AN ENTRY START
-  // Entries of 20 us, the shortest stream gate interval. The step comes
-  // 5 us into the second entry, and frames of the old epoch whose SFD fell
+  // Entries of 23 us, the shortest stream gate interval. The step comes
+  // 4 to 5 us into the second entry, and frames of the old epoch whose SFD fell
   // 1 us before that entry are judged after the step by the first entry.
   // The first round runs closed to open, the second open to closed.
   task automatic test_gate_step_old_entry();
@@ -1457,9 +1458,9 @@ module tb_psfp #(
       reg_write(gate_reg(G, G_COMMAND), 32'h6);
       gates[G].enable = 1'b1;
       gates[G].length = 2;
-      gates[G].cycle_ns = 40_000;
-      gates[G].list[0] = '{open: round, ipv_valid: 1, ipv: 2, octet_max: 0, interval: 20_000};
-      gates[G].list[1] = '{open: !round, ipv_valid: 1, ipv: 3, octet_max: 0, interval: 20_000};
+      gates[G].cycle_ns = 46_000;
+      gates[G].list[0] = '{open: round, ipv_valid: 1, ipv: 2, octet_max: 0, interval: 23_000};
+      gates[G].list[1] = '{open: !round, ipv_valid: 1, ipv: 3, octet_max: 0, interval: 23_000};
       write_gate_list(G);
       write_gate_control(G);
       clear_filter(STREAM);
@@ -1471,7 +1472,7 @@ module tb_psfp #(
         @(negedge clk);
       end
       entry_start = gate_at(G, now_ns()).start;
-      sfd = '{entry_start - 1_000, entry_start + 500, entry_start - 19_000};
+      sfd = '{entry_start - 1_000, entry_start + 500, entry_start - 22_000};
       old_epoch = epoch;
       @(negedge clk);
       step_at_ns = now_ns() + 1000;
@@ -2268,7 +2269,8 @@ module tb_psfp #(
     test_gate_steps();
     test_random(3000);
     test_counter_clear(30);
-    test_gate_cut();
+    test_gate_cut(30_000, 10_000);
+    test_gate_cut(25_000, 21_500);
     test_gate_step_edge();
     test_gate_step_old_entry();
     test_gate_busy();
