@@ -1997,6 +1997,72 @@ module tb_psfp #(
     end
   endtask
 
+  // STEP JUST BEFORE AN ENTRY END ON EVERY GATE
+  // Every gate runs entries of 5 us, with its origin between 10 and 120 ns
+  // after a common base, and each step point falls on that base in the
+  // cycle. Every gate then changes within 128 ns of the step point, and each
+  // round reads a quarter of the gates in the first cycle at or after their
+  // change.
+  task automatic test_gate_step_ends();
+    longint unsigned base;
+    longint unsigned offset[N_GATES];
+    logic [31:0] value;
+    $display("a step just before an entry end on every stream gate");
+    base = now_ns() + longint'(N_GATES) * 900 + 20_000;
+    base = base - (base % 10_000);
+    for (int unsigned g = 0; g < N_GATES; g++) begin
+      clear_gate(g);
+      gates[g].enable = 1'b1;
+      gates[g].length = 2;
+      gates[g].cycle_ns = 10_000;
+      gates[g].list[0] = '{open: 1, ipv_valid: 1, ipv: g % 8, octet_max: 0, interval: 5_000};
+      gates[g].list[1] = '{open: 0, ipv_valid: 0, ipv: 0, octet_max: 0, interval: 5_000};
+      write_gate_list(g);
+      write_gate_control(g);
+      offset[g] = 10 + (110 * g) / (N_GATES - 1);
+    end
+    for (int unsigned g = 0; g < N_GATES; g++) begin
+      reg_write(gate_reg(g, G_CYCLE), 32'(gates[g].cycle_ns));
+      reg_write(gate_reg(g, G_EXTENSION), 32'd0);
+      reg_write(gate_reg(g, G_BASE_NS), 32'((base + offset[g]) % 1_000_000_000));
+      reg_write(gate_reg(g, G_BASE_SEC_LO), 32'((base + offset[g]) / 1_000_000_000));
+      reg_write(gate_reg(g, G_BASE_SEC_HI), 32'd0);
+      reg_write(gate_reg(g, G_COMMAND), 32'h1);
+      idle(310);
+      gates[g].running = 1'b1;
+      gates[g].origin = base + offset[g];
+    end
+    while (now_ns() < base + 1_000) @(negedge clk);
+    for (int unsigned g = 0; g < N_GATES; g++) begin
+      reg_read(gate_reg(g, G_STATUS), value);
+      if (value[0] !== 1'b1) begin
+        $error("gate %0d: no list runs after its change time", g);
+        errors++;
+      end
+    end
+    for (int unsigned round = 0; round < 4; round++) begin
+      longint unsigned point;
+      @(negedge clk);
+      step_at_ns = now_ns() + 1000;
+      step_negative = round[0];
+      // a step point on the base in the cycle, 1 ms on
+      if (round[0]) step_offset_ns = (step_at_ns - base) % 10_000 + 1_000_000;
+      else step_offset_ns = (10_000 - (step_at_ns - base) % 10_000) % 10_000 + 1_000_000;
+      step_pending = 1'b1;
+      while (step_pending) @(negedge clk);
+      point = step_point;
+      for (int unsigned g = round; g < N_GATES; g += 4) begin
+        while (time_ns < point + offset[g]) @(negedge clk);
+        sample_status(g);
+      end
+      idle(4000);
+    end
+    for (int unsigned g = 0; g < N_GATES; g++) begin
+      clear_gate(g);
+      write_gate_control(g);
+    end
+  endtask
+
   // A step with reads of the gates during its lead, in the first cycle after
   // it and around the changes that follow
   task automatic step_watched(input int unsigned watched[$], input bit negative,
@@ -2273,6 +2339,7 @@ module tb_psfp #(
     test_gate_cut(25_000, 21_500);
     test_gate_step_edge();
     test_gate_step_old_entry();
+    test_gate_step_ends();
     test_gate_busy();
     test_gate_pending_steps();
     test_reset();
