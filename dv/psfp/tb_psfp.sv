@@ -105,7 +105,10 @@ module tb_psfp #(
     frac = 33'(time_frac) + 33'(INCR_FRAC);
     next = time_ns + INCR_NS + longint'(frac[32]);
     if (step_pending && (next >= step_at_ns)) begin
-      for (int unsigned g = 0; g < N_GATES; g++) before_step[g] = gate_at(g, time_ns);
+      for (int unsigned g = 0; g < N_GATES; g++) begin
+        before_step[g] = gate_at(g, time_ns);
+        before_step_earlier[g] = gate_earlier(g, before_step[g], before_step_change[g]);
+      end
       generation++;
       stepped = 1'b1;
       step_point = step_negative ? step_at_ns - step_offset_ns : step_at_ns + step_offset_ns;
@@ -212,6 +215,8 @@ module tb_psfp #(
   longint unsigned step_point;
   longint generation;
   gate_view_t before_step[N_GATES];
+  gate_view_t before_step_earlier[N_GATES];  // the state before the last change ahead of the step
+  longint unsigned before_step_change[N_GATES];
 
   // The state of a gate at time t (ns) by the rules of the gate control list
   function automatic gate_view_t gate_at(int unsigned g, longint unsigned t);
@@ -266,18 +271,11 @@ module tb_psfp #(
     return view;
   endfunction
 
-  // The state that judges a frame checked at t_check whose SFD was at ts:
-  // the state at the last step edge when the SFD is of another step epoch,
-  // the state before the gate's last change when the SFD came before it,
-  // and the current state otherwise
-  function automatic gate_view_t gate_judged(int unsigned g, longint unsigned t_check,
-                                             longint unsigned ts, logic [EPOCH_W-1:0] ts_epoch);
-    gate_view_t current;
+  // The state before the change that started the current state, and the
+  // time of that change
+  function automatic gate_view_t gate_earlier(int unsigned g, gate_view_t current,
+                                              output longint unsigned last_change);
     gate_view_t earlier;
-    longint unsigned last_change;
-    current = gate_at(g, t_check);
-    if (!gates[g].enable || !gates[g].running || (t_check < gates[g].origin)) return current;
-    if (stepped && (ts_epoch != epoch)) return before_step[g];
     last_change = current.start;
     if (stepped && (step_point >= current.start)) begin
       last_change = step_point;
@@ -293,6 +291,27 @@ module tb_psfp #(
     end else begin
       earlier = gate_at(g, current.start - 1);
     end
+    return earlier;
+  endfunction
+
+  // The state that judges a frame checked at t_check whose SFD was at ts.
+  // An SFD of another step epoch is judged on the time before the step, by
+  // the state at the step edge or, when it came before the last change
+  // ahead of the step, by the state before that change. Otherwise the SFD
+  // is judged by the state before the gate's last change when it came
+  // before it, and by the current state after it.
+  function automatic gate_view_t gate_judged(int unsigned g, longint unsigned t_check,
+                                             longint unsigned ts, logic [EPOCH_W-1:0] ts_epoch);
+    gate_view_t current;
+    gate_view_t earlier;
+    longint unsigned last_change;
+    current = gate_at(g, t_check);
+    if (!gates[g].enable || !gates[g].running || (t_check < gates[g].origin)) return current;
+    if (stepped && (ts_epoch != epoch)) begin
+      if (before_step[g].entry >= 0 && ts < before_step_change[g]) return before_step_earlier[g];
+      return before_step[g];
+    end
+    earlier = gate_earlier(g, current, last_change);
     if ((ts_epoch != epoch) || (ts < last_change)) return earlier;
     return current;
   endfunction
@@ -527,12 +546,12 @@ module tb_psfp #(
 
   // Wire time from the SFD to the last byte at 1 or 10 Gb/s, with the FCS
   // and the preamble of the next frame, plus the wait for a write slot and
-  // commit, up to the 3.5 us that the shortest stream gate interval allows
+  // commit, up to the 6.5 us that the shortest stream gate interval allows
   function automatic longint unsigned sfd_lead_ns(int unsigned length);
     longint unsigned wire_ns;
     longint unsigned wait_ns;
     wire_ns = ($urandom_range(3) == 0) ? (longint'(length) + 12) * 8 / 10 : (longint'(length) + 12) * 8;
-    wait_ns = ($urandom_range(2) == 0) ? $urandom_range(3500, 400) : $urandom_range(400, 40);
+    wait_ns = ($urandom_range(2) == 0) ? $urandom_range(6500, 400) : $urandom_range(400, 40);
     return wire_ns + wait_ns;
   endfunction
 
@@ -1278,11 +1297,12 @@ module tb_psfp #(
   endtask
 
   // CHANGE THAT CUTS AN ENTRY
-  // Entries of 30 us, and a change 10 us into the closed one. That entry is
-  // skipped, so frames whose SFD falls in the open entry before it, or in
-  // the 10 us that it would have run, are judged open, even when their
+  // Two entries of entry_ns, and a change into_ns into the closed one. That
+  // entry is skipped when into_ns is below the shortest stream gate interval
+  // of 23 us, so frames whose SFD falls in the open entry before it, or in
+  // the time that it would have run, are judged open, even when their
   // request comes after the change.
-  task automatic test_gate_cut();
+  task automatic test_gate_cut(input int unsigned entry_ns, input int unsigned into_ns);
     localparam int unsigned G = 6;
     localparam int unsigned STREAM = 50;
     longint unsigned closed_start;
@@ -1291,24 +1311,24 @@ module tb_psfp #(
     bit open[$];
     int unsigned ipv[$];
     logic [31:0] value;
-    $display("a change 10 us into a 30 us entry");
+    $display("a change %0d ns into a %0d ns entry", into_ns, entry_ns);
     clear_gate(G);
     write_gate_control(G);
     reg_write(gate_reg(G, G_COMMAND), 32'h6);
     gates[G].enable = 1'b1;
     gates[G].length = 2;
-    gates[G].cycle_ns = 60_000;
-    gates[G].list[0] = '{open: 1, ipv_valid: 1, ipv: 3, octet_max: 0, interval: 30_000};
-    gates[G].list[1] = '{open: 0, ipv_valid: 0, ipv: 0, octet_max: 0, interval: 30_000};
+    gates[G].cycle_ns = 2 * entry_ns;
+    gates[G].list[0] = '{open: 1, ipv_valid: 1, ipv: 3, octet_max: 0, interval: entry_ns};
+    gates[G].list[1] = '{open: 0, ipv_valid: 0, ipv: 0, octet_max: 0, interval: entry_ns};
     write_gate_list(G);
     write_gate_control(G);
     clear_filter(STREAM);
     filters[STREAM].gate = G;
     write_filter(STREAM, 1'b1);
     start_gate(G, now_ns() - 1_000);
-    closed_start = gates[G].origin + 30_000;
-    while (closed_start < now_ns() + 30_000) closed_start += 60_000;
-    change = closed_start + 10_000;
+    closed_start = gates[G].origin + entry_ns;
+    while (closed_start < now_ns() + 30_000) closed_start += 2 * entry_ns;
+    change = closed_start + into_ns;
 
     // the new list from the change time on
     gates[G].list[0] = '{open: 0, ipv_valid: 0, ipv: 0, octet_max: 0, interval: 25_000};
@@ -1349,7 +1369,7 @@ module tb_psfp #(
     send_sfd(STREAM, 64, 1'b0, change + 100, epoch);
     open.push_back(1'b0);
     ipv.push_back(0);
-    expect_collected(open, ipv, "change into a 30 us entry");
+    expect_collected(open, ipv, $sformatf("change %0d ns into a %0d ns entry", into_ns, entry_ns));
     clear_gate(G);
     write_gate_control(G);
   endtask
@@ -1411,6 +1431,68 @@ module tb_psfp #(
         ipv.push_back(2);
       end
       expect_collected(open, ipv, "old epoch after a step before an entry end");
+      open.delete();
+      ipv.delete();
+    end
+    clear_gate(G);
+    write_gate_control(G);
+  endtask
+
+  // STEP AFTER AN ENTRY START
+  // Entries of 23 us, the shortest stream gate interval. The step comes
+  // 4 to 5 us into the second entry, and frames of the old epoch whose SFD fell
+  // 1 us before that entry are judged after the step by the first entry.
+  // The first round runs closed to open, the second open to closed.
+  task automatic test_gate_step_old_entry();
+    localparam int unsigned G = 7;
+    localparam int unsigned STREAM = 51;
+    longint unsigned entry_start;
+    longint unsigned sfd[$];
+    logic [EPOCH_W-1:0] old_epoch;
+    bit open[$];
+    int unsigned ipv[$];
+    $display("old epoch frames from the entry before the one at the step");
+    for (int unsigned round = 0; round < 2; round++) begin
+      clear_gate(G);
+      write_gate_control(G);
+      reg_write(gate_reg(G, G_COMMAND), 32'h6);
+      gates[G].enable = 1'b1;
+      gates[G].length = 2;
+      gates[G].cycle_ns = 46_000;
+      gates[G].list[0] = '{open: round, ipv_valid: 1, ipv: 2, octet_max: 0, interval: 23_000};
+      gates[G].list[1] = '{open: !round, ipv_valid: 1, ipv: 3, octet_max: 0, interval: 23_000};
+      write_gate_list(G);
+      write_gate_control(G);
+      clear_filter(STREAM);
+      filters[STREAM].gate = G;
+      write_filter(STREAM, 1'b1);
+      start_gate(G, now_ns() - 1_000);
+      while (gate_at(G, now_ns()).entry != 1 || (now_ns() - gate_at(G, now_ns()).start) < 3_000 ||
+             (now_ns() - gate_at(G, now_ns()).start) > 4_000) begin
+        @(negedge clk);
+      end
+      entry_start = gate_at(G, now_ns()).start;
+      sfd = '{entry_start - 1_000, entry_start + 500, entry_start - 22_000};
+      old_epoch = epoch;
+      @(negedge clk);
+      step_at_ns = now_ns() + 1000;
+      step_negative = 1'b0;
+      step_offset_ns = 100_000 * (round + 1) + 10_000;
+      step_pending = 1'b1;
+      while (step_pending) @(negedge clk);
+      drain();
+      observed.delete();
+      collect = 1'b1;
+      while (now_ns() < step_point + 6_000) @(negedge clk);
+      repeat (2) begin
+        foreach (sfd[i]) begin
+          send_sfd(STREAM, 2000, 1'b0, sfd[i], old_epoch);
+          open.push_back((i == 1) ? !round : round);
+          ipv.push_back((i == 1) ? 3 : 2);
+        end
+        idle(2000);
+      end
+      expect_collected(open, ipv, "old epoch frame from the entry before the step's");
       open.delete();
       ipv.delete();
     end
@@ -1915,6 +1997,72 @@ module tb_psfp #(
     end
   endtask
 
+  // STEP JUST BEFORE AN ENTRY END ON EVERY GATE
+  // Every gate runs entries of 5 us, with its origin between 10 and 120 ns
+  // after a common base, and each step point falls on that base in the
+  // cycle. Every gate then changes within 128 ns of the step point, and each
+  // round reads a quarter of the gates in the first cycle at or after their
+  // change.
+  task automatic test_gate_step_ends();
+    longint unsigned base;
+    longint unsigned offset[N_GATES];
+    logic [31:0] value;
+    $display("a step just before an entry end on every stream gate");
+    base = now_ns() + longint'(N_GATES) * 900 + 20_000;
+    base = base - (base % 10_000);
+    for (int unsigned g = 0; g < N_GATES; g++) begin
+      clear_gate(g);
+      gates[g].enable = 1'b1;
+      gates[g].length = 2;
+      gates[g].cycle_ns = 10_000;
+      gates[g].list[0] = '{open: 1, ipv_valid: 1, ipv: g % 8, octet_max: 0, interval: 5_000};
+      gates[g].list[1] = '{open: 0, ipv_valid: 0, ipv: 0, octet_max: 0, interval: 5_000};
+      write_gate_list(g);
+      write_gate_control(g);
+      offset[g] = 10 + (110 * g) / (N_GATES - 1);
+    end
+    for (int unsigned g = 0; g < N_GATES; g++) begin
+      reg_write(gate_reg(g, G_CYCLE), 32'(gates[g].cycle_ns));
+      reg_write(gate_reg(g, G_EXTENSION), 32'd0);
+      reg_write(gate_reg(g, G_BASE_NS), 32'((base + offset[g]) % 1_000_000_000));
+      reg_write(gate_reg(g, G_BASE_SEC_LO), 32'((base + offset[g]) / 1_000_000_000));
+      reg_write(gate_reg(g, G_BASE_SEC_HI), 32'd0);
+      reg_write(gate_reg(g, G_COMMAND), 32'h1);
+      idle(310);
+      gates[g].running = 1'b1;
+      gates[g].origin = base + offset[g];
+    end
+    while (now_ns() < base + 1_000) @(negedge clk);
+    for (int unsigned g = 0; g < N_GATES; g++) begin
+      reg_read(gate_reg(g, G_STATUS), value);
+      if (value[0] !== 1'b1) begin
+        $error("gate %0d: no list runs after its change time", g);
+        errors++;
+      end
+    end
+    for (int unsigned round = 0; round < 4; round++) begin
+      longint unsigned point;
+      @(negedge clk);
+      step_at_ns = now_ns() + 1000;
+      step_negative = round[0];
+      // a step point on the base in the cycle, 1 ms on
+      if (round[0]) step_offset_ns = (step_at_ns - base) % 10_000 + 1_000_000;
+      else step_offset_ns = (10_000 - (step_at_ns - base) % 10_000) % 10_000 + 1_000_000;
+      step_pending = 1'b1;
+      while (step_pending) @(negedge clk);
+      point = step_point;
+      for (int unsigned g = round; g < N_GATES; g += 4) begin
+        while (time_ns < point + offset[g]) @(negedge clk);
+        sample_status(g);
+      end
+      idle(4000);
+    end
+    for (int unsigned g = 0; g < N_GATES; g++) begin
+      clear_gate(g);
+      write_gate_control(g);
+    end
+  endtask
+
   // A step with reads of the gates during its lead, in the first cycle after
   // it and around the changes that follow
   task automatic step_watched(input int unsigned watched[$], input bit negative,
@@ -2187,8 +2335,11 @@ module tb_psfp #(
     test_gate_steps();
     test_random(3000);
     test_counter_clear(30);
-    test_gate_cut();
+    test_gate_cut(30_000, 10_000);
+    test_gate_cut(25_000, 21_500);
     test_gate_step_edge();
+    test_gate_step_old_entry();
+    test_gate_step_ends();
     test_gate_busy();
     test_gate_pending_steps();
     test_reset();
