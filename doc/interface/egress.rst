@@ -44,6 +44,10 @@ the sections below, the egress unit has these ports for the gates.
      - out
      - change generation of port p's gate engine (``GATE_GEN_W`` bits, see
        latest start), for MAC tx. Zero with ``EXTERNAL_GATES``
+   * - ``sched_classes_i``
+     - in
+     - the store's ``SCHED`` register, bit c set when class c is scheduled
+       (read priority)
    * - ``gate_status_i[p]``
      - in
      - used only when the parameter ``EXTERNAL_GATES`` is set, in which
@@ -507,16 +511,20 @@ order, round robin within each group:
 3. 10 Gb/s ports: urgent lanes,
 4. 1 Gb/s ports: urgent lanes and express lanes starting a copy,
 5. other line lanes (preemptable lanes starting a copy, express lanes
-   starting a copy while their pending FIFO holds a copy, and lanes whose
-   copy has started and that are not urgent),
+   starting a copy of a class that is not scheduled while their pending
+   FIFO holds a copy, and lanes whose copy has started and that are not
+   urgent),
 6. the host lane.
 
-An express lane starts a copy in group 2 or 4 only while its pending FIFO
-(see tx records) is empty, which means that every earlier copy of the lane
-has returned its tx record. A lane that carries a stream of best-effort
-copies, as the express lane of a port left on the reset lane map does,
-therefore gets that rank once per copy sent and starts its other copies in
-group 5.
+A copy of a scheduled class (its bit set in the store's ``SCHED``
+register) starts in group 2 or 4 whatever the lane's pending FIFO (see tx
+records) holds. Any other express copy starts there only while the pending
+FIFO is empty, which means that every earlier copy of the lane has returned
+its tx record. A lane that carries a stream of best-effort copies, as the
+express lane of a port left on the reset lane map does, therefore gets that
+rank once per copy sent and starts its other copies in group 5. A second
+scheduled copy selected while the first is still pending keeps its rank,
+because in group 5 it would wait behind every preemptable start.
 
 Every slot in which some lane may request carries a request. Within a group,
 the slot goes to the first lane that may request after the lane that the
@@ -557,11 +565,14 @@ Bounds
 
 The bounds below hold with the store's link latency above, with every lane
 of the switch loaded and no egress oversubscribed. Express lanes carry
-cyclic streams, and a lane that carries more gets its start rank once per
-copy sent (see read priority). A slot is 4 cycles (11.1 ns). A stored cell
-of 64 bytes takes at least 4.3 slots to send at 10 Gb/s and 43 slots at 1
-Gb/s (60 bytes, after a tag strip), so two sending 10 Gb/s ports take at
-most 46.5% of the slots and all ten ports 65.1%.
+cyclic streams, and the scheduled classes of a port select at most two
+copies for its express lane within any 1 us (two motion streams that reach
+the port at one cycle start). A lane that carries more best-effort copies
+gets its start rank once per copy sent (see read priority). A slot is 4
+cycles (11.1 ns). A stored cell of 64 bytes takes at least 4.3 slots to send
+at 10 Gb/s and 43 slots at 1 Gb/s (60 bytes, after a tag strip), so two
+sending 10 Gb/s ports take at most 46.5% of the slots and all ten ports
+65.1%.
 
 A lane waits from the cycle in which it may request. Ahead of it are the
 slot in progress, the second cell of a burst that the slot in progress
@@ -596,10 +607,20 @@ copy.
      - 6 words, plus 2 for the read latency and the crossing
      - 12 words
 
-A 10 Gb/s express lane starts at its rank at most once every 10 slots,
-because the tx record of its copy returns only after the read latency, the
-crossing and the MAC start (55.9 ns) and at least 72 bytes on the wire
-(57.6 ns). Each start ranks once within the waits of the 10 Gb/s rows.
+A copy that is not scheduled takes the start rank of a 10 Gb/s express lane
+only 10 slots or more after the lane's previous start, because every start
+keeps the pending FIFO busy until its tx record returns, after the read
+latency, the crossing and the MAC start (55.9 ns) and at least 72 bytes on
+the wire (57.6 ns). Scheduled copies add at most two ranked starts per lane
+within 1 us. The start rows do not change, because the other lanes of a
+group are each served once before the waiting lane.
+
+The urgent 10 Gb/s row of the table holds only while no scheduled copy
+starts behind a pending one during the wait. Otherwise each 10 Gb/s express
+lane can rank two starts that are not scheduled, 10 slots apart, and both
+scheduled copies within the wait, which makes it 21 slots (233.3 ns). An
+urgent lane then sends up to 19 words plus 2, which the 16-word mark does not
+cover. This shortfall is a known issue of the read priority.
 
 Groups 2 and 3 take slots from a 1 Gb/s lane in two ways. A 10 Gb/s
 express lane starts only with an empty FIFO, and each start costs its start,
@@ -607,7 +628,9 @@ its burst slot and two urgent slots before the level reaches the mark. Each
 10 Gb/s preemptable lane has at most one urgent slot pending. Beyond these
 10 slots, groups 2 and 3 take at most the 46.5% of the slots that two
 sending 10 Gb/s ports need, since every later start of an express lane
-follows the wire. A 1 Gb/s lane also waits for the slot in progress and its
+follows the wire. Scheduled copies that start behind a pending copy can
+add 8 slots to these 10 (two starts with their burst slots on each 10 Gb/s
+express lane), which the two 1 Gb/s rows below do not include. A 1 Gb/s lane also waits for the slot in progress and its
 burst slot and the 15 other 1 Gb/s lanes once each. An express start also
 waits for the burst slots of the 7 other 1 Gb/s express lanes (34 slots on
 the 53.5% of the slots that groups 2 and 3 leave, 64 slots in all), and an
