@@ -186,6 +186,7 @@ module egr_bench #(
       .gate_reg_req_i    (gate_reg_req),
       .gate_reg_rsp_o    (gate_reg_rsp),
       .irq_gate_change_o (irq_gate_change),
+      .sched_classes_i   (sched_classes),
       .init_done_o       (init_done)
   );
 
@@ -274,6 +275,7 @@ module egr_bench #(
   int unsigned model_queue[NUM_PORTS*8][$];
   int unsigned host_expected[$];
   logic [NUM_PORTS-1:0] strict_check;
+  logic [7:0] sched_classes = '0;
   int unsigned outstanding = 0;
   int unsigned deq_id = 0;
   logic deq_check = 1'b0;
@@ -1119,6 +1121,67 @@ module egr_bench #(
     if (held_starts == 0) fail("no 10 Gb/s express lane started behind a pending copy");
   endtask
 
+  // SCHEDULED PAIR ON ONE 10G LANE
+  // Port 8 gets a class 7 and a class 6 express copy in the same cycle while
+  // every port carries preemptable copies at line rate. The second copy is
+  // selected while the first is still pending, and its first read must
+  // still come within the 10 Gb/s express start row: 3 cycles and up to 4
+  // to the next slot, then 4 slots.
+  localparam longint unsigned FAST_START_LIMIT = 7 + 4 * 4;
+
+  task automatic scheduled_pair_starts();
+    longint unsigned stop_cycle;
+    longint unsigned selected_at = 0;
+    longint unsigned worst = 0;
+    bit waiting = 1'b0;
+    int unsigned samples = 0;
+    sched_classes = 8'hc0;
+    reg_write(12'h000 + 12'(4 * 8), 32'h3f);
+    reg_write(12'h000 + 12'(4 * 9), 32'h3f);
+    preempt_map[8] = 8'h3f;
+    preempt_map[9] = 8'h3f;
+    stop_cycle = cycle + 120_000;
+    for (int k = 0; k < NUM_LINE; k++) begin
+      fork
+        automatic int unsigned port = k;
+        while (cycle < stop_cycle) begin
+          if (model_queue[port*8+1].size() + queued_for(port, 1) < 6) begin
+            void'(offer($urandom_range(60, 300), 11'(1) << port, 1));
+          end
+          @(posedge clk);
+        end
+      join_none
+    end
+    fork
+      while (cycle + 4000 < stop_cycle) begin
+        repeat ($urandom_range(1200, 1600)) @(posedge clk);
+        void'(offer(60, 11'(1) << 8, 7));
+        void'(offer(60, 11'(1) << 8, 6));
+      end
+    join_none
+    while (cycle < stop_cycle) begin
+      @(posedge clk);
+      if (rd_req_valid && (int'(rd_req_lane) == 16) && waiting) begin
+        longint unsigned wait_cycles;
+        wait_cycles = cycle - selected_at;
+        waiting = 1'b0;
+        samples++;
+        if (wait_cycles > worst) worst = wait_cycles;
+        if (wait_cycles > FAST_START_LIMIT)
+          fail($sformatf("scheduled copy on lane 16 read %0d cycles after its selection, limit %0d",
+                         wait_cycles, FAST_START_LIMIT));
+      end
+      if (dut.deq_valid && !dut.deq_discard && (dut.deq_lane == 16)) begin
+        selected_at = cycle;
+        waiting = 1'b1;
+      end
+    end
+    wait_drained(500_000);
+    $display("%s: %0d scheduled starts on port 8, worst selection to first read %0d cycles (limit %0d)",
+             NAME, samples, worst, FAST_START_LIMIT);
+    if (samples < 120) fail("too few scheduled starts measured on port 8");
+  endtask
+
   // Measured wire rate of one port and class between two cycles, in Mb/s.
   function automatic real measured_rate(int unsigned port, int unsigned tclass,
                                         longint unsigned from, longint unsigned to);
@@ -1566,6 +1629,7 @@ module egr_bench #(
         wait (cycle >= 10_000);
         check_express_starts(150_000);
         wait_drained(500_000);
+        scheduled_pair_starts();
       end
 
       default: fail("unknown scenario");

@@ -211,6 +211,7 @@ module sched_bench #(
       .gate_reg_req_i   (gate_reg_req),
       .gate_reg_rsp_o   (gate_reg_rsp),
       .irq_gate_change_o(irq_gate_change),
+      .sched_classes_i  ('0),
       .init_done_o      (init_done)
   );
 

@@ -72,6 +72,7 @@ module mtn_store
     output reg_rsp_t frer_reg_rsp_o,
     input  reg_req_t psfp_reg_req_i,
     output reg_rsp_t psfp_reg_rsp_o,
+    output logic     [mtn_pkg::NUM_CLASSES-1:0] sched_o,  // SCHED register
     output logic     init_done_o,
     output logic     irq_frer_latent_o,
     output logic     irq_psfp_o
@@ -156,6 +157,7 @@ module mtn_store
   logic                                                 commit_init_done;
 
   assign init_done_o = init_done && commit_init_done;
+  assign sched_o     = cfg.sched;
   assign rd_slot_o   = init_done && (phase_q == 2'd1);
 
   // WRITE SIDE

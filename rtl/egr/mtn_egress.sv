@@ -78,6 +78,7 @@ module mtn_egress #(
     input  mtn_pkg::reg_req_t                                    gate_reg_req_i,
     output mtn_pkg::reg_rsp_t                                    gate_reg_rsp_o,
     output logic                                                 irq_gate_change_o,
+    input  logic                  [ mtn_pkg::NUM_CLASSES-1:0]    sched_classes_i,
     output logic                                                 init_done_o
 );
 
@@ -405,6 +406,7 @@ module mtn_egress #(
       .lane_space_i    (lane_space),
       .pending_full_i  (pending_full),
       .pending_empty_i (pending_empty),
+      .sched_classes_i (sched_classes_i),
       .push_valid_o    (push_valid),
       .push_word_o     (push_word),
       .pend_valid_o    (pend_valid),

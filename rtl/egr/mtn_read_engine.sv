@@ -14,61 +14,62 @@ module mtn_read_engine #(
     localparam int unsigned NUM_TX_LANES = 2 * N_LINE_PORTS + 1,
     localparam int unsigned SPACE_W = 6
 ) (
-    input  logic                                                      clk_i,
+    input  logic                                                           clk_i,
     // The assertion macros sample the reset in their disable condition.
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                                                      rst_ni,
+    input  logic                                                           rst_ni,
     /* verilator lint_on SYNCASYNCNET */
     // copies from the scheduler
-    input  logic                                                      deq_valid_i,
-    input  mtn_pkg::lane_t                                            deq_lane_i,
-    input  mtn_pkg::class_t                                           deq_class_i,
-    input  logic                                                      deq_return_i,
-    input  logic                                                      deq_copy_valid_i,
-    input  mtn_pkg::copy_t                                            deq_copy_i,
-    output logic                   [   NUM_TX_LANES-1:0]              lane_idle_o,
+    input  logic                                                           deq_valid_i,
+    input  mtn_pkg::lane_t                                                 deq_lane_i,
+    input  mtn_pkg::class_t                                                deq_class_i,
+    input  logic                                                           deq_return_i,
+    input  logic                                                           deq_copy_valid_i,
+    input  mtn_pkg::copy_t                                                 deq_copy_i,
+    output logic                   [        NUM_TX_LANES-1:0]              lane_idle_o,
     // latest start of the copy loaded two cycles before on the lane
-    input  logic                                                      latest_valid_i,
-    input  mtn_pkg::lane_t                                            latest_lane_i,
-    input  mtn_pkg::latest_start_t                                    latest_i,
-    input  mtn_pkg::latest_start_t                                    close_i,
+    input  logic                                                           latest_valid_i,
+    input  mtn_pkg::lane_t                                                 latest_lane_i,
+    input  mtn_pkg::latest_start_t                                         latest_i,
+    input  mtn_pkg::latest_start_t                                         close_i,
     // port state
-    input  logic                   [      NUM_PORTS-1:0]              port_blocked_i,
-    input  logic                   [   N_LINE_PORTS-1:0]              tx_flush_i,
-    output logic                   [      NUM_PORTS-1:0]              abort_busy_o,
+    input  logic                   [           NUM_PORTS-1:0]              port_blocked_i,
+    input  logic                   [        N_LINE_PORTS-1:0]              tx_flush_i,
+    output logic                   [           NUM_PORTS-1:0]              abort_busy_o,
     // cell reads
-    input  logic                                                      rd_slot_i,
-    output logic                                                      rd_req_valid_o,
-    output mtn_pkg::cell_t                                            rd_req_cell_o,
-    output mtn_pkg::lane_t                                            rd_req_lane_o,
-    input  logic                                                      rd_word_valid_i,
-    input  logic                   [mtn_pkg::WORD_W-1:0]              rd_word_i,
-    input  mtn_pkg::lane_t                                            rd_word_lane_i,
-    input  logic                   [                1:0]              rd_word_index_i,
-    input  mtn_pkg::cell_t                                            rd_next_i,
+    input  logic                                                           rd_slot_i,
+    output logic                                                           rd_req_valid_o,
+    output mtn_pkg::cell_t                                                 rd_req_cell_o,
+    output mtn_pkg::lane_t                                                 rd_req_lane_o,
+    input  logic                                                           rd_word_valid_i,
+    input  logic                   [     mtn_pkg::WORD_W-1:0]              rd_word_i,
+    input  mtn_pkg::lane_t                                                 rd_word_lane_i,
+    input  logic                   [                     1:0]              rd_word_index_i,
+    input  mtn_pkg::cell_t                                                 rd_next_i,
     // tx lane FIFOs
-    input  logic                   [   NUM_TX_LANES-1:0][SPACE_W-1:0] lane_space_i,
-    input  logic                   [   NUM_TX_LANES-1:0]              pending_full_i,
-    input  logic                   [   NUM_TX_LANES-1:0]              pending_empty_i,
-    output logic                   [   NUM_TX_LANES-1:0]              push_valid_o,
-    output mtn_pkg::lane_word_t                                       push_word_o,
+    input  logic                   [        NUM_TX_LANES-1:0][SPACE_W-1:0] lane_space_i,
+    input  logic                   [        NUM_TX_LANES-1:0]              pending_full_i,
+    input  logic                   [        NUM_TX_LANES-1:0]              pending_empty_i,
+    input  logic                   [mtn_pkg::NUM_CLASSES-1:0]              sched_classes_i,
+    output logic                   [        NUM_TX_LANES-1:0]              push_valid_o,
+    output mtn_pkg::lane_word_t                                            push_word_o,
     // copies whose first word went out
-    output logic                                                      pend_valid_o,
-    output mtn_pkg::lane_t                                            pend_lane_o,
-    output mtn_pkg::copy_t                                            pend_copy_o,
-    output mtn_pkg::class_t                                           pend_class_o,
-    output mtn_pkg::latest_start_t                                    pend_close_o,
-    output logic                                                      pend_return_o,
+    output logic                                                           pend_valid_o,
+    output mtn_pkg::lane_t                                                 pend_lane_o,
+    output mtn_pkg::copy_t                                                 pend_copy_o,
+    output mtn_pkg::class_t                                                pend_class_o,
+    output mtn_pkg::latest_start_t                                         pend_close_o,
+    output logic                                                           pend_return_o,
     // releases of host copies and of copies that never reached a line FIFO
-    output logic                                                      rel_claim_o,
-    output logic                                                      rel_valid_o,
-    output mtn_pkg::release_t                                         rel_o,
-    output logic                                                      drop_valid_o,
-    output mtn_pkg::lane_t                                            drop_lane_o,
-    output mtn_pkg::class_t                                           drop_class_o,
-    output mtn_pkg::copy_t                                            drop_copy_o,
-    output logic                                                      drop_return_o,
-    input  logic                                                      event_ready_i
+    output logic                                                           rel_claim_o,
+    output logic                                                           rel_valid_o,
+    output mtn_pkg::release_t                                              rel_o,
+    output logic                                                           drop_valid_o,
+    output mtn_pkg::lane_t                                                 drop_lane_o,
+    output mtn_pkg::class_t                                                drop_class_o,
+    output mtn_pkg::copy_t                                                 drop_copy_o,
+    output logic                                                           drop_return_o,
+    input  logic                                                           event_ready_i
 );
 
   localparam int unsigned HOST_LANE = 2 * N_LINE_PORTS;
@@ -194,9 +195,10 @@ module mtn_read_engine #(
   // Urgent lanes have a frame on the wire and a FIFO below its low-water
   // mark. 10G express starts rank above urgent 10G lanes, but on 1G ports the
   // two share one round robin, since 1G starts ranked first could hold the
-  // third cell of a start burst past the two already in the FIFO. An express
-  // lane takes the start rank only while its pending FIFO is empty, so a lane
-  // of back-to-back best-effort copies gets one ranked start per copy sent.
+  // third cell of a start burst past the two already in the FIFO. A copy of a
+  // scheduled class always takes the start rank. Any other express copy takes
+  // it only while its pending FIFO is empty, so a lane of back-to-back
+  // best-effort copies gets one ranked start per copy sent.
   // A lane that starts a copy gets its first START_CELLS cells in consecutive
   // slots, and no other copy starts meanwhile.
   //
@@ -205,6 +207,13 @@ module mtn_read_engine #(
   // preemptable copies selected before it, and a later one must not reach
   // the MAC first and hold the wire.
   logic [NUM_TX_LANES-1:0] express_waits;
+  logic [NUM_TX_LANES-1:0] start_ranked;
+
+  always_comb begin
+    for (int l = 0; l < NUM_TX_LANES; l++) begin
+      start_ranked[l] = pending_empty_i[l] || sched_classes_i[act_class_q[l]];
+    end
+  end
 
   always_comb begin
     express_waits = '0;
@@ -220,7 +229,7 @@ module mtn_read_engine #(
       logic express_start;
       xgmii = (l != HOST_LANE) && (32'(port_of(l)) >= N_GMII);
       express_start = (l != HOST_LANE) && (l % 2 == 0) && !started_q[l] && !burst_active_q &&
-          pending_empty_i[l];
+          start_ranked[l];
       can_read[l] = act_ready_q[l] && !abort_q[l] && !port_blocked_i[port_of(l)] &&
           (req_bytes_q[l] != '0) && req_known_q[l] && space_ok_q[l] &&
           (started_q[l] || !express_waits[l]);
@@ -535,15 +544,18 @@ module mtn_read_engine #(
   `MTN_COVER(SlowServed, grant && (grant_tier == 3'(TIER_SLOW)), clk_i, rst_ni)
   `MTN_COVER(
       ExpressStartAsOther,
-      grant && (grant_tier == 3'(TIER_OTHER)) && !started_q[grant_lane] && (grant_lane[0] == 1'b0) && !pending_empty_i[grant_lane],
+      grant && (grant_tier == 3'(TIER_OTHER)) && !started_q[grant_lane] && (grant_lane[0] == 1'b0) && !start_ranked[grant_lane],
       clk_i, rst_ni)
   `MTN_ASSERT_NEVER(StartRankWithPending,
-                    grant && (grant_tier == 3'(TIER_FAST_START)) && !pending_empty_i[grant_lane],
+                    grant && (grant_tier == 3'(TIER_FAST_START)) && !start_ranked[grant_lane],
                     clk_i, rst_ni)
   `MTN_ASSERT_NEVER(
       SlowStartWithPending,
-      grant && (grant_tier == 3'(TIER_SLOW)) && !started_q[grant_lane] && !pending_empty_i[grant_lane],
+      grant && (grant_tier == 3'(TIER_SLOW)) && !started_q[grant_lane] && !start_ranked[grant_lane],
       clk_i, rst_ni)
+  `MTN_COVER(ScheduledStartWithPending,
+             grant && (grant_tier == 3'(TIER_FAST_START)) && !pending_empty_i[grant_lane], clk_i,
+             rst_ni)
   `MTN_ASSERT_NEVER(
       StartDuringBurst,
       grant && burst_active_q && (grant_lane != burst_lane_q) && !started_q[grant_lane] && (32'(grant_lane) != HOST_LANE),

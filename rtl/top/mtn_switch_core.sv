@@ -98,6 +98,7 @@ module mtn_switch_core
   // READINESS
   logic fwd_init_done;
   logic store_init_done;
+  logic [mtn_pkg::NUM_CLASSES-1:0] sched_classes;
   logic egress_init_done;
   logic stats_init_done;
   logic core_ready_q;
@@ -398,6 +399,7 @@ module mtn_switch_core
     .frer_reg_rsp_o (frer_reg_rsp),
     .psfp_reg_req_i (psfp_reg_req),
     .psfp_reg_rsp_o (psfp_reg_rsp),
+    .sched_o        (sched_classes),
     .init_done_o    (store_init_done),
     .irq_frer_latent_o(irq_frer_latent),
     .irq_psfp_o     (irq_psfp)
@@ -476,6 +478,7 @@ module mtn_switch_core
     .gate_reg_req_i (gate_reg_req),
     .gate_reg_rsp_o (gate_reg_rsp),
     .irq_gate_change_o(irq_gate_change),
+    .sched_classes_i(sched_classes),
     .init_done_o    (egress_init_done)
   );
 
