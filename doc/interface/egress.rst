@@ -715,7 +715,9 @@ its egress SFD, with its gate open and only preemptable traffic competing on
 its egress port. The terms below are the bounds of each stage with every
 lane of the switch loaded, as above, and addFragSize 0 at the egress port.
 The frame has at most two copies (a replicated stream), and every other
-express frame at most 10. Each term is specified in the section named.
+express frame at most 10. Each 10 Gb/s express lane delivers at most one
+frame per 64 bytes at line rate. Each term is specified in the section
+named.
 
 .. list-table::
    :header-rows: 1
@@ -742,9 +744,9 @@ express frame at most 10. Each term is specified in the section named.
      - 44.4 ns
      - store, commit
    * - copies enqueued ahead of the frame's own, and its own two (14 cycles
-       at 10 Gb/s, 94 at 1 Gb/s)
+       at 10 Gb/s, 417 at 1 Gb/s with the 10 Gb/s copies taken by rate)
      - 38.9 ns
-     - 261.1 ns
+     - 1,158.3 ns
      - store, commit
    * - queue head to selection, 10 cycles
      - 27.8 ns
@@ -769,7 +771,7 @@ express frame at most 10. Each term is specified in the section named.
      - MAC
    * - sum
      - 498.8 ns
-     - 2,868.9 ns
+     - 3,766.1 ns
      -
    * - target
      - 500 ns
@@ -777,9 +779,9 @@ express frame at most 10. Each term is specified in the section named.
      -
 
 At 10 Gb/s the bounds meet the target by 1.2 ns, which leaves no margin.
-At 1 Gb/s they exceed it by 869 ns. The preemptable tail
+At 1 Gb/s they exceed it by 1,766 ns. The preemptable tail
 alone takes 59% of the target, and the waits that scale with the number of
-1 Gb/s express lanes (write slots, enqueue and read start) add 1,350 ns.
+express lanes (write slots, enqueue and read start) add 2,247 ns.
 Arbitration cannot remove these, because each of them is the volume of
 cells or copies that the other lanes can offer at the same time. Closing
 the 1 Gb/s budget needs the preemptable tail to overlap the path, for

@@ -315,9 +315,17 @@ A 10 Gb/s express frame waits at most for the frame in the admission
 register (2 cycles) and for the copies of the other 10 Gb/s express frame
 being enqueued, never for the copies of a 1 Gb/s express frame or of a
 frame of another lane. With up to 10 copies ahead and two of its own, its
-last copy leaves within 14 cycles of its entry into the staging FIFO. A 1
-Gb/s express frame can also wait for one frame of each other express lane,
-94 cycles with up to 10 copies each. Copies of frames of lower kinds may be
+last copy leaves within 14 cycles of its entry into the staging FIFO.
+
+A 1 Gb/s express frame waits for the frames of the other 1 Gb/s express
+lanes ahead of it, and the 10 Gb/s register takes every cycle that it needs
+while the frame waits. The 10 Gb/s term is therefore bounded by rate. Each
+10 Gb/s express lane delivers at most one frame every 24.2 cycles (64 bytes
+at line rate), so with 10 copies per frame the two lanes take up to 20
+copies in 24.2 cycles and leave 17.4% of the cycles. The 7 other 1 Gb/s
+frames with 10 copies each and the frame's own two copies then leave within
+415 cycles, plus the 2 cycles of the admission register, 417 cycles in all.
+The 10 Gb/s lanes deliver about 17 frames each in that time. Copies of frames of lower kinds may be
 enqueued before and after those of a frame, which keeps the order per queue
 within each lane.
 
