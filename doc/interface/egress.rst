@@ -690,12 +690,14 @@ rounded up to the next ns: 137 and 815 ns for express lanes, 3,348 and
      - 3,342.1 ns
 
 T_f is the time a word spends in the port's core-side tx FIFO (Tx lane
-path in the clocking notes). An express lane starts a copy in its group
-only with an empty pending FIFO, so it holds no earlier word, and the first
-words of the copy go straight into the crossing. A word behind others in
-the core-side FIFO takes 2 more core cycles, which delays no start. The
-reserve in the ``PATH`` reset values covers a copy that finds its lane
-otherwise.
+path in the clocking notes). An express copy that is not scheduled starts
+in its group only with an empty pending FIFO, so the lane holds no earlier
+word, and the first words of the copy go straight into the crossing. A
+scheduled copy that starts behind a pending one can find words of that copy
+ahead of it, but it cannot reach the wire before the earlier copy ends,
+which admission counts in B_e. A word behind others in the core-side FIFO
+takes 2 more core cycles, which delays no start. The reserve in the
+``PATH`` reset values covers a copy that finds its lane otherwise.
 
 Before a preemptable lane reads its first cell, the 10 express lanes may
 fill their FIFOs (8 cells each). Then come one slot in progress, one burst
