@@ -44,6 +44,10 @@ the sections below, the egress unit has these ports for the gates.
      - out
      - change generation of port p's gate engine (``GATE_GEN_W`` bits, see
        latest start), for MAC tx. Zero with ``EXTERNAL_GATES``
+   * - ``sched_classes_i``
+     - in
+     - the store's ``SCHED`` register, bit c set when class c is scheduled
+       (read priority)
    * - ``gate_status_i[p]``
      - in
      - used only when the parameter ``EXTERNAL_GATES`` is set, in which
@@ -507,16 +511,20 @@ order, round robin within each group:
 3. 10 Gb/s ports: urgent lanes,
 4. 1 Gb/s ports: urgent lanes and express lanes starting a copy,
 5. other line lanes (preemptable lanes starting a copy, express lanes
-   starting a copy while their pending FIFO holds a copy, and lanes whose
-   copy has started and that are not urgent),
+   starting a copy of a class that is not scheduled while their pending
+   FIFO holds a copy, and lanes whose copy has started and that are not
+   urgent),
 6. the host lane.
 
-An express lane starts a copy in group 2 or 4 only while its pending FIFO
-(see tx records) is empty, which means that every earlier copy of the lane
-has returned its tx record. A lane that carries a stream of best-effort
-copies, as the express lane of a port left on the reset lane map does,
-therefore gets that rank once per copy sent and starts its other copies in
-group 5.
+A copy of a scheduled class (its bit set in the store's ``SCHED``
+register) starts in group 2 or 4 whatever the lane's pending FIFO (see tx
+records) holds. Any other express copy starts there only while the pending
+FIFO is empty, which means that every earlier copy of the lane has returned
+its tx record. A lane that carries a stream of best-effort copies, as the
+express lane of a port left on the reset lane map does, therefore gets that
+rank once per copy sent and starts its other copies in group 5. A second
+scheduled copy selected while the first is still pending keeps its rank,
+because in group 5 it would wait behind every preemptable start.
 
 Every slot in which some lane may request carries a request. Within a group,
 the slot goes to the first lane that may request after the lane that the
@@ -557,11 +565,14 @@ Bounds
 
 The bounds below hold with the store's link latency above, with every lane
 of the switch loaded and no egress oversubscribed. Express lanes carry
-cyclic streams, and a lane that carries more gets its start rank once per
-copy sent (see read priority). A slot is 4 cycles (11.1 ns). A stored cell
-of 64 bytes takes at least 4.3 slots to send at 10 Gb/s and 43 slots at 1
-Gb/s (60 bytes, after a tag strip), so two sending 10 Gb/s ports take at
-most 46.5% of the slots and all ten ports 65.1%.
+cyclic streams, and the scheduled classes of a port select at most two
+copies for its express lane within any 1 us (two motion streams that reach
+the port at one cycle start). A lane that carries more best-effort copies
+gets its start rank once per copy sent (see read priority). A slot is 4
+cycles (11.1 ns). A stored cell of 64 bytes takes at least 4.3 slots to send
+at 10 Gb/s and 43 slots at 1 Gb/s (60 bytes, after a tag strip), so two
+sending 10 Gb/s ports take at most 46.5% of the slots and all ten ports
+65.1%.
 
 A lane waits from the cycle in which it may request. Ahead of it are the
 slot in progress, the second cell of a burst that the slot in progress
@@ -596,10 +607,20 @@ copy.
      - 6 words, plus 2 for the read latency and the crossing
      - 12 words
 
-A 10 Gb/s express lane starts at its rank at most once every 10 slots,
-because the tx record of its copy returns only after the read latency, the
-crossing and the MAC start (55.9 ns) and at least 72 bytes on the wire
-(57.6 ns). Each start ranks once within the waits of the 10 Gb/s rows.
+A copy that is not scheduled takes the start rank of a 10 Gb/s express lane
+only 10 slots or more after the lane's previous start, because every start
+keeps the pending FIFO busy until its tx record returns, after the read
+latency, the crossing and the MAC start (55.9 ns) and at least 72 bytes on
+the wire (57.6 ns). Scheduled copies add at most two ranked starts per lane
+within 1 us. The start rows do not change, because the other lanes of a
+group are each served once before the waiting lane.
+
+The urgent 10 Gb/s row of the table holds only while no scheduled copy
+starts behind a pending one during the wait. Otherwise each 10 Gb/s express
+lane can rank two starts that are not scheduled, 10 slots apart, and both
+scheduled copies within the wait, which makes it 21 slots (233.3 ns). An
+urgent lane then sends up to 19 words plus 2, which the 16-word mark does not
+cover. This shortfall is a known issue of the read priority.
 
 Groups 2 and 3 take slots from a 1 Gb/s lane in two ways. A 10 Gb/s
 express lane starts only with an empty FIFO, and each start costs its start,
@@ -607,7 +628,9 @@ its burst slot and two urgent slots before the level reaches the mark. Each
 10 Gb/s preemptable lane has at most one urgent slot pending. Beyond these
 10 slots, groups 2 and 3 take at most the 46.5% of the slots that two
 sending 10 Gb/s ports need, since every later start of an express lane
-follows the wire. A 1 Gb/s lane also waits for the slot in progress and its
+follows the wire. Scheduled copies that start behind a pending copy can
+add 8 slots to these 10 (two starts with their burst slots on each 10 Gb/s
+express lane), which the two 1 Gb/s rows below do not include. A 1 Gb/s lane also waits for the slot in progress and its
 burst slot and the 15 other 1 Gb/s lanes once each. An express start also
 waits for the burst slots of the 7 other 1 Gb/s express lanes (34 slots on
 the 53.5% of the slots that groups 2 and 3 leave, 64 slots in all), and an
@@ -667,12 +690,14 @@ rounded up to the next ns: 137 and 815 ns for express lanes, 3,348 and
      - 3,342.1 ns
 
 T_f is the time a word spends in the port's core-side tx FIFO (Tx lane
-path in the clocking notes). An express lane starts a copy in its group
-only with an empty pending FIFO, so it holds no earlier word, and the first
-words of the copy go straight into the crossing. A word behind others in
-the core-side FIFO takes 2 more core cycles, which delays no start. The
-reserve in the ``PATH`` reset values covers a copy that finds its lane
-otherwise.
+path in the clocking notes). An express copy that is not scheduled starts
+in its group only with an empty pending FIFO, so the lane holds no earlier
+word, and the first words of the copy go straight into the crossing. A
+scheduled copy that starts behind a pending one can find words of that copy
+ahead of it, but it cannot reach the wire before the earlier copy ends,
+which admission counts in B_e. A word behind others in the core-side FIFO
+takes 2 more core cycles, which delays no start. The reserve in the
+``PATH`` reset values covers a copy that finds its lane otherwise.
 
 Before a preemptable lane reads its first cell, the 10 express lanes may
 fill their FIFOs (8 cells each). Then come one slot in progress, one burst
@@ -692,7 +717,9 @@ its egress SFD, with its gate open and only preemptable traffic competing on
 its egress port. The terms below are the bounds of each stage with every
 lane of the switch loaded, as above, and addFragSize 0 at the egress port.
 The frame has at most two copies (a replicated stream), and every other
-express frame at most 10. Each term is specified in the section named.
+express frame at most 10. Each 10 Gb/s express lane delivers at most one
+frame per 64 bytes at line rate. Each term is specified in the section
+named.
 
 .. list-table::
    :header-rows: 1
@@ -719,9 +746,9 @@ express frame at most 10. Each term is specified in the section named.
      - 44.4 ns
      - store, commit
    * - copies enqueued ahead of the frame's own, and its own two (14 cycles
-       at 10 Gb/s, 94 at 1 Gb/s)
+       at 10 Gb/s, 417 at 1 Gb/s with the 10 Gb/s copies taken by rate)
      - 38.9 ns
-     - 261.1 ns
+     - 1,158.3 ns
      - store, commit
    * - queue head to selection, 10 cycles
      - 27.8 ns
@@ -746,7 +773,7 @@ express frame at most 10. Each term is specified in the section named.
      - MAC
    * - sum
      - 498.8 ns
-     - 2,868.9 ns
+     - 3,766.1 ns
      -
    * - target
      - 500 ns
@@ -754,9 +781,9 @@ express frame at most 10. Each term is specified in the section named.
      -
 
 At 10 Gb/s the bounds meet the target by 1.2 ns, which leaves no margin.
-At 1 Gb/s they exceed it by 869 ns. The preemptable tail
+At 1 Gb/s they exceed it by 1,766 ns. The preemptable tail
 alone takes 59% of the target, and the waits that scale with the number of
-1 Gb/s express lanes (write slots, enqueue and read start) add 1,350 ns.
+express lanes (write slots, enqueue and read start) add 2,247 ns.
 Arbitration cannot remove these, because each of them is the volume of
 cells or copies that the other lanes can offer at the same time. Closing
 the 1 Gb/s budget needs the preemptable tail to overlap the path, for
