@@ -7,7 +7,8 @@ module tb_psfp #(
     parameter int unsigned N_STREAMS = 64,
     parameter int unsigned N_GATES   = 32,
     parameter int unsigned N_METERS  = 16,
-    parameter int unsigned AGE_W     = 18          // idle time counts up to 2^17 cycles
+    parameter int unsigned AGE_W     = 18,         // idle time counts up to 2^17 cycles
+    parameter bit          STEP_ENDS = 1'b0        // run the step-before-entry-end case alone
 );
   import mtn_pkg::*;
 
@@ -2003,6 +2004,30 @@ module tb_psfp #(
   // cycle. Every gate then changes within 128 ns of the step point, and each
   // round reads a quarter of the gates in the first cycle at or after their
   // change.
+  task automatic run_all();
+    test_registers();
+    test_sdu();
+    test_event_clear();
+    test_thresholds();
+    test_mark_red();
+    test_meter_write_race(40);
+    test_gate_all();
+    test_gate_edges(12);
+    test_gate_schedule();
+    test_gate_errors();
+    test_gate_short();
+    test_gate_steps();
+    test_random(3000);
+    test_counter_clear(30);
+    test_gate_cut(30_000, 10_000);
+    test_gate_cut(25_000, 21_500);
+    test_gate_step_edge();
+    test_gate_step_old_entry();
+    test_gate_busy();
+    test_gate_pending_steps();
+    test_reset();
+  endtask
+
   task automatic test_gate_step_ends();
     longint unsigned base;
     longint unsigned offset[N_GATES];
@@ -2321,35 +2346,18 @@ module tb_psfp #(
     rst_n = 1'b1;
     while (!init_done) @(negedge clk);
 
-    test_registers();
-    test_sdu();
-    test_event_clear();
-    test_thresholds();
-    test_mark_red();
-    test_meter_write_race(40);
-    test_gate_all();
-    test_gate_edges(12);
-    test_gate_schedule();
-    test_gate_errors();
-    test_gate_short();
-    test_gate_steps();
-    test_random(3000);
-    test_counter_clear(30);
-    test_gate_cut(30_000, 10_000);
-    test_gate_cut(25_000, 21_500);
-    test_gate_step_edge();
-    test_gate_step_old_entry();
-    test_gate_step_ends();
-    test_gate_busy();
-    test_gate_pending_steps();
-    test_reset();
+    if (STEP_ENDS) begin
+      test_gate_step_ends();
+    end else begin
+      run_all();
+    end
 
     $display(
         "%0d results checked: %0d green, %0d yellow, %0d dropped before the meter, %0d meter drops",
         checked, outcomes[0], outcomes[1], outcomes[2], outcomes[3]);
     $display("SFD leads in cycles: %0d below 1,000, %0d below 3,000, %0d below 6,000, %0d above",
              sfd_cycles_seen[0], sfd_cycles_seen[1], sfd_cycles_seen[2], sfd_cycles_seen[3]);
-    if (errors == 0 && checked > 0) $display("PASS %s", NAME);
+    if (errors == 0 && (STEP_ENDS ? status_samples > 0 : checked > 0)) $display("PASS %s", NAME);
     else $fatal(1, "FAIL %s: %0d errors", NAME, errors);
     $finish;
   end
