@@ -37,13 +37,22 @@ Features not built
   cut needs shorter top-level tests or a faster coverage build.
 * The express latency budget of the egress specification, with every lane
   of the switch loaded, sums to 498.8 ns at 10 Gb/s against 500 ns, which
-  leaves no margin, and to 2,869 ns at 1 Gb/s against 2 us. At 1 Gb/s the
+  leaves no margin, and to 3,766 ns at 1 Gb/s against 2 us. At 1 Gb/s the
   preemptable tail that cannot be fragmented takes 1,176 ns, and the waits
   that grow with the number of 1 Gb/s express lanes (two write rounds for
-  two-cell frames, one frame per other express lane at enqueue, the read
-  start) take 1,350 ns. Closing it needs the tail to overlap the path, for
+  two-cell frames, the enqueue wait behind other 1 Gb/s express frames
+  while 10 Gb/s express frames take the enqueue register, the read start)
+  take most of the rest. Closing it needs the tail to overlap the path, for
   example a cut requested at selection. The runs measure at most 1,041 ns
   at 1 Gb/s and 423.9 ns at 10 Gb/s.
+* A scheduled express copy (its class set in ``SCHED``) takes the start
+  rank even behind a pending copy of its lane. With such starts an urgent
+  10 Gb/s lane can wait 21 read slots, more than its 16-word low-water mark
+  covers, so it could underrun, and the 1 Gb/s wait rows do not yet count
+  these starts.
+* The 10 Gb/s start threshold has no margin: a preemptable copy with both
+  strips, on a port without active preemption, can underrun when its third
+  cell is requested 9 slots after its burst (LR-2).
 * 1 Gb/s express starts share one round robin with 1 Gb/s urgent lanes,
   because ranking them first could hold the third cell of a 1 Gb/s start
   burst past the two cells in its FIFO. 10 Gb/s express starts rank above
@@ -94,6 +103,13 @@ Time and crossings
   port.
 * An rx reset drops the complete frames in the store's staging FIFOs of
   both lanes and counts them as port-reset drops.
+* The store's addition of a port's rx lost count (frames that an rx reset
+  removed from the crossing) to its port-reset counter has no bench case,
+  and no case covers an rx reset that cuts a frame that has ended on the
+  wire and whose first words the core has already taken.
+* The two crossing FIFOs of an rx lane leave and rejoin service in the same
+  core cycle in simulation, so the rx reset sweep does not cover them
+  flushing a cycle apart.
 * If the two rx lanes of a port saw their crossing flush in different
   cycles (which only silicon can do), the port could give two flush pulses,
   and a frame being delivered on the other lane would be dropped as a
@@ -289,16 +305,27 @@ Per-stream filtering and policing
 ---------------------------------
 
 * A frame whose SFD came more than one stream gate change before its
-  policing request (entries under 20 us, or a change soon after a step) is
-  judged by the state before the last change, not by its state at the SFD
-  time. A preemptable ingress frame held by express frames or a hold can
-  reach policing over 20 us after its SFD (RR-5), and a change or a step can
-  make an entry shorter than 20 us at run time (RR-6).
-* The step placement of the shared stream gate engine has no bound that
-  includes the wait behind refills. Twelve or more gates with 32 ns entries
-  would leave no engine cycle for placements, acceptances and table
-  commands (RR-7). A step edge before every gate is placed is asserted
-  against.
+  policing request (entries under 23 us) is judged by the state before the
+  last change, not by its state at the SFD time. A preemptable ingress frame
+  held by express frames or a hold can reach policing over 23 us after its
+  SFD (RR-5). Software must keep every entry at 23 us or more, because the
+  engine accepts entries down to 128 ns.
+* An entry already running when a change is accepted can still be cut below
+  23 us at Tc, so software should ask for a Tc at least 24 us after the
+  request.
+* The step placement of the shared stream gate engine has no derived bound
+  when every gate runs 128 ns entries through the whole lead.
+  ``tb_psfp`` places every gate inside the lead in that case, and a step
+  edge before every running gate is placed is asserted against.
+* A stream gate change less than 128 ns after a time step point can land up
+  to 44 core cycles (122 ns) late in the cell switch and 17 in the drive
+  bridge, because every gate's next entry is refilled after the step edge
+  (LR-11). ``tb_psfp_step_ends`` and ``tb_psfp_bridge_step_ends`` fail on
+  it and are listed.
+* ``tb_top_psfp_change`` checks two stream gates with a 12 ns tolerance at
+  entry edges, and ``tb_top_psfp_window`` and ``tb_top_psfp_change`` use
+  20 us entries, below the 23 us shortest interval. No top-level test checks
+  all 32 gates or their change times to the cycle.
 * One stream gate configuration change is prepared at a time, so a
   ConfigChange of another gate in the first 300 cycles of a change is
   refused.
