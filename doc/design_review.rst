@@ -572,3 +572,161 @@ RR-1 is fixed in part, RR-5, RR-10 and RR-13 are open and listed in
        path, and judged again every cycle until then, so a change request
        keeps it.
      - ``tb_sched_held_drop``
+
+Review of the lane crossing round
+=================================
+
+The specification as changed by the round that moved the lane depth into
+core-side RAM (the rx lane crossing and the tx lane path), ranked the
+express copies by speed at the read slots, commit and selection, and
+reworked the stream gate engine, was read by one reviewer with the
+requirements and the plan only, before all of it had landed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 28 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix, or the fix proposed
+     - Covered by
+   * - LR-1
+     - Two express motion copies reach one 10G port together under
+       preemptable line-rate load. The second is selected while the first
+       is still pending, so it may start only in the preemptable group and
+       waits up to 293 slots, while admission projected it with D_e. It
+       reaches the MAC after its latest start, so best-effort load delays a
+       scheduled frame.
+     - high
+     - Fixed: copies of the classes set in the store's ``SCHED`` register
+       take the start rank whatever the pending FIFO holds, and other
+       express copies only while it is empty, so RR-2 stays fixed. The
+       longer urgent 10G wait that this allows (21 slots) is not yet covered
+       by the 10G low-water mark.
+     - ``tb_egress_express`` (class 7 and class 6 copies to one 10G port in
+       one cycle under preemptable load)
+   * - LR-2
+     - A 10G preemptable copy with both strips, its burst read, then the
+       starts and bursts of both 10G express lanes and three urgent lanes:
+       its third cell is requested at 100 ns against 100.8 ns of wire time,
+       and with a crossing of 3 read clocks it underruns.
+     - medium
+     - Open: a three-cell burst or a higher rank costs a slot of the 10G
+       D_e, which has 1.2 ns of margin, and a three-cell start at the MAC is
+       not built.
+     - none
+   * - LR-3
+     - An rx reset with the core stalled: a frame whose words are still in
+       the data FIFO, and a complete frame behind it, are removed with the
+       flush and counted nowhere, although the MAC counted them received.
+     - medium
+     - Fixed: each rx lane counts the eof words written into its data FIFO
+       in the rx domain, cleared only by a core reset. At the flush the core
+       side gives the frames written but never moved into the RAM on
+       ``rx_lost_o``, and the store counts them as port-reset drops.
+     - ``tb_mac_gmii``, ``tb_mac_xgmii`` (rx reset with seven ended frames
+       behind a held core, and the reset sweeps). The store's use of the
+       count has no bench case.
+   * - LR-4
+     - The data and sideband FIFOs of an rx lane flush by separate
+       handshakes. A sideband entry moved into the RAM after the cut, or
+       read ahead of a word that the reset then removes, pairs every later
+       sideband entry with the wrong word.
+     - medium
+     - Fixed: (a) cannot happen, because a sideband entry moves only with
+       its word at the data FIFO head. For (b), no RAM read is granted in a
+       lane's flush cycle, and a side entry already read for a cut frame is
+       dropped on the flush pulse. Assertions pair each side entry with its
+       word.
+     - ``tb_mac_gmii``, ``tb_mac_xgmii`` (rx reset swept over a frame's
+       start and end, and the core's release swept around the flush). The
+       two FIFOs cannot flush a cycle apart in simulation.
+   * - LR-5
+     - With the new rx crossing a 1G lane holds 45 words (5,760 ns), so a
+       2,048-byte 1G frame can reach policing more than 20 us after its SFD
+       and see two stream gate changes.
+     - medium
+     - Fixed in the specification and the policing constants: an allowance
+       of 6.5 us, and a shortest stream gate interval and skip rule of 23
+       us, with Tc at least 24 us after the request. The interval stays a
+       rule for software.
+     - ``tb_psfp`` (a change 21.5 us into a 25 us entry, commit waits up to
+       6.5 us)
+   * - LR-6
+     - The 1G enqueue term allows one frame of each other express lane, but
+       10G express frames of ten copies every 24 cycles take the enqueue
+       register ahead of 1G ones, so a 1G express frame can wait about 414
+       cycles.
+     - medium
+     - Fixed in the specification: the term is bounded by the 10G copy rate,
+       417 cycles, and the 1G sum is 3,766 ns.
+     - none (no test asserts the figure)
+   * - LR-7
+     - The merged 10G budget reserved T_f, took the old rx crossing term and
+       counted 0 to 3.2 ns from preamble to SFD, where 7 bytes take 5.6 ns.
+     - medium
+     - Fixed in the specification: T_f is 0 for a start in the express
+       group, the rx term is 7 line and 7 core cycles and the SFD term 5.6
+       ns. The sum is 498.8 ns, which leaves no margin.
+     - express latency runs (``tb_perf_*``)
+   * - LR-8
+     - The MAC notes were edited to say that XGMII transmit always starts on
+       lane 0, against the deficit idle count and lane 4 starts that the
+       transmit section and the RTL use.
+     - medium
+     - Fixed: the lane 4 transmit stamp rule was restored.
+     - ``tb_mac_xgmii``, ``tb_perf_linerate_64``
+   * - LR-9
+     - A frame of the old step epoch with its SFD in a closed entry before
+       the last change ahead of the step is judged by the state kept at the
+       step edge, and passes.
+     - medium
+     - Fixed: at the step edge each gate also keeps its last change before
+       the step and the state before it, and an old-epoch frame with its SFD
+       before that change is judged by that state.
+     - ``tb_psfp`` (old-epoch frames from the entry before the step's,
+       closed to open and open to closed), ``tb_top_psfp_change``
+   * - LR-10
+     - The test table accepts a start 200 ns before the PAUSE time, where
+       the rule allows none.
+     - low
+     - Fixed in the testbench: both PAUSE cases check that no copy starts
+       before the wire time of the PAUSE frame's last FCS byte plus the
+       PAUSE time.
+     - ``tb_mac_gmii``, ``tb_mac_xgmii`` (PAUSE received, PAUSE with the
+       next copy in the tag editor)
+   * - LR-11
+     - After a step every stream gate needs a refill, so a gate whose
+       placed entry ends 10 ns after the step changes up to 44 cycles late.
+     - low
+     - Open: a refill operation per gate at the step overruns the step lead
+       with 128 ns entries on every gate, so the next entry has to come out
+       of the placement itself.
+     - ``tb_psfp_step_ends``, ``tb_psfp_bridge_step_ends`` (a step to 10 to
+       120 ns before an entry end on every gate), failing and listed
+   * - LR-12
+     - A tx word that arrives while the last queued word of its lane is in
+       the RAM read register could bypass into the crossing ahead of it.
+     - low
+     - No fault: the lane counts a word read from the RAM until it is in the
+       crossing. The rule is now stated, and an assertion checks each lane's
+       word order at the crossing.
+     - ``tb_mac_gmii``, ``tb_mac_xgmii`` (a word in the cycle after the last
+       RAM read), the ``WordOutOfOrder`` assertion
+   * - LR-13
+     - The preemptable rx crossing wait is given as one cycle for the write
+       and one for the read, but after a stall the express lane writes its
+       backlog first, about 12 cycles.
+     - low
+     - Fixed in the specification: the bound is the express lane's backlog,
+       about 12 write cycles at 10G and up to 32 reads.
+     - none (text)
+   * - LR-14
+     - An admin close lands 1,000 ns after its generation shows, but a copy
+       of the class that MAC tx started just before the new generation
+       arrived can still be on the wire long after the close.
+     - low
+     - Open: close after the longest frame of the port as well, or hold the
+       class's starts at MAC tx from the write.
+     - none
