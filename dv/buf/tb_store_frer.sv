@@ -144,10 +144,10 @@ module tb_store_frer
 
   int errors = 0;
 
-  task automatic fail(string text);
+  function automatic void fail(string text);
     errors++;
     $error("%s", text);
-  endtask
+  endfunction
 
   // FRAMES
   typedef struct {
