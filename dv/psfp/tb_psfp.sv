@@ -1733,16 +1733,17 @@ module tb_psfp #(
   // soon after their last byte and once after the longest wait for commit,
   // among frames of other gates, and every one must be judged by the state
   // at its SFD.
+  typedef struct {
+    longint unsigned request;
+    longint unsigned sfd;
+    int unsigned stream;
+    int unsigned length;
+  } edge_frame_t;
+
   task automatic test_gate_edges(input int unsigned changes);
     int unsigned g;
     int unsigned others[$];
     int unsigned judged[2];
-    typedef struct {
-      longint unsigned request;
-      longint unsigned sfd;
-      int unsigned stream;
-      int unsigned length;
-    } edge_frame_t;
     edge_frame_t plan[$];
     $display("frames with their SFD next to a stream gate change");
     g = N_GATES - 1;
