@@ -1,4 +1,5 @@
 +incdir+../../rtl/include
++incdir+.
 ../../rtl/pkg/mtn_pkg.sv
 ../../rtl/common/mtn_ram_1r1w.sv
 ../../rtl/common/mtn_ram_sp.sv

@@ -1,4 +1,5 @@
 -I../../rtl/include
+-I.
 ../../rtl/pkg/mtn_pkg.sv
 -F ../../rtl/common/common.f
 -F ../../rtl/time/time.f

@@ -1,5 +1,6 @@
 +incdir+../../rtl/include
 +incdir+../egr
++incdir+.
 ../../rtl/pkg/mtn_pkg.sv
 ../../rtl/common/mtn_ram_sp.sv
 ../../rtl/common/mtn_ram_1r1w.sv
