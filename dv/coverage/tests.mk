@@ -56,7 +56,8 @@ coverage_jobs = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j $(COVERAGE_JOBS))
 
 .PHONY: coverage coverage-points
 coverage: FORCE
-	@rm -rf $(COVERAGE_DIR)/run $(COVERAGE_DIR)/merged.* $(COVERAGE_DIR)/missed.* $(COVERAGE_DIR)/runs.txt
+	@rm -rf $(COVERAGE_DIR)/run $(COVERAGE_DIR)/merged.* $(COVERAGE_DIR)/missed.* $(COVERAGE_DIR)/runs.txt \
+	  $(COVERAGE_DIR)/*/cpu
 	@mkdir -p $(COVERAGE_DIR)/run build/dv
 	@$(foreach v,$(COVERAGE_VARIANTS),$(foreach t,$(COVERAGE_TESTS_$(v)), \
 	  echo "$(t).$(call coverage_seed,$(t)) $(v)" >> $(COVERAGE_DIR)/runs.txt;))
@@ -74,16 +75,17 @@ coverage: FORCE
 # BUILD
 # Verilator runs from the repository root, so that every source path in the
 # counts is relative to it. Its C++ is compiled by a sub-make that shares this
-# make's jobs.
+# make's jobs. The CPU time of the build, compile jobs included, goes to cpu.
 $(COVERAGE_DIR)/%/built: FORCE
 	@mkdir -p $(dir $@)
 	@rm -f $@
 	@$(VERILATOR) $(COVERAGE_OPTIONS) --top-module $* -F $(call list_of,$(call coverage_test_of_top,$*)) \
 	  --Mdir $(dir $@)obj > $(dir $@)build.log 2>&1 \
-	  || { echo "coverage build of $* failed:"; grep -m 20 -E "%Error" $(dir $@)build.log; exit 1; }
-	@$(MAKE) --no-print-directory -C $(dir $@)obj -f V$*.mk $(COVERAGE_MAKE_OPTIONS) \
+	  || { echo "coverage build of $* failed:"; grep -m 20 -E "%Error" $(dir $@)build.log; exit 1; }; \
+	  $(MAKE) --no-print-directory -C $(dir $@)obj -f V$*.mk $(COVERAGE_MAKE_OPTIONS) \
 	  >> $(dir $@)build.log 2>&1 \
-	  || { echo "coverage build of $* failed:"; grep -m 20 -E "error" $(dir $@)build.log; exit 1; }
+	  || { echo "coverage build of $* failed:"; grep -m 20 -E "error" $(dir $@)build.log; exit 1; }; \
+	  times > $(dir $@)cpu
 	@touch $@
 
 # RUN
@@ -98,6 +100,7 @@ $(COVERAGE_DIR)/run/%.log: $(COVERAGE_DIR)/$$(call top_of,$$(basename $$*))/buil
 	  $(call args_of,$(basename $*)) $(call verilator_start,$(subst .,,$(suffix $*))) \
 	  +verilator+coverage+file+$(COVERAGE_DIR)/run/$*.dat > $@ 2>&1; \
 	  status=$$?; \
+	  times > $(basename $@).cpu; \
 	  if grep -q "%Error" $@; then status=1; fi; \
 	  echo "exit $$status" >> $@
 
