@@ -22,10 +22,10 @@ COVERAGE_VARIANTS := cell_switch drive_bridge
 
 # Unit benches, each a build of its own, add hits to the points of both
 # variants but bring no points of their own
-# tb_psfp is left out, because Verilator 5.052 stops with an internal error
-# on a type declared inside one of its blocks.
+# tb_psfp is left out, because under Verilator its first seed stops on a
+# stream gate assertion that the simulator does not report.
 COVERAGE_UNIT_TESTS ?= tb_egress_random tb_frer tb_fwd_pipeline tb_gate_engine tb_mac_gmii \
-  tb_mac_xgmii tb_regs tb_stats tb_store_traffic tb_time_unit
+  tb_mac_xgmii tb_regs tb_stats tb_store_frer tb_store_traffic tb_time_unit
 COVERAGE_TESTS = $(foreach v,$(COVERAGE_VARIANTS),$(COVERAGE_TESTS_$(v))) $(COVERAGE_UNIT_TESTS)
 
 # The longer runs of make regress
@@ -34,7 +34,7 @@ coverage-full: FORCE
 	@$(MAKE) --no-print-directory coverage \
 	  COVERAGE_TESTS_cell_switch="tb_top_smoke tb_top_unicast tb_top_vlan tb_top_trap tb_top_host" \
 	  COVERAGE_TESTS_drive_bridge="tb_bridge_regs tb_bridge_smoke tb_bridge_ring" \
-	  COVERAGE_UNIT_TESTS="$(COVERAGE_UNIT_TESTS) tb_mac_merge_gmii tb_mac_merge_xgmii tb_sched tb_mm_rx tb_store_frer tb_egress_gates"
+	  COVERAGE_UNIT_TESTS="$(COVERAGE_UNIT_TESTS) tb_mac_merge_gmii tb_mac_merge_xgmii tb_sched tb_mm_rx tb_egress_gates"
 
 coverage_seed = $(firstword $(call seeds_of,$(1)))
 coverage_runs = $(foreach t,$(COVERAGE_TESTS),$(t).$(call coverage_seed,$(t)))
