@@ -817,16 +817,17 @@ simulator, so ``make ci`` counts a reduced set of runs:
 * The cell switch (``rtl/cell_switch.f``) over ``tb_top_smoke`` in the
   ``tb_top`` harness.
 * The drive bridge (``rtl/drive_bridge.f``) over ``tb_bridge_regs``.
-* Ten unit benches, each a build of its own (``tb_egress_random``,
+* Eleven unit benches, each a build of its own (``tb_egress_random``,
   ``tb_frer``, ``tb_fwd_pipeline``, ``tb_gate_engine``, ``tb_mac_gmii``,
-  ``tb_mac_xgmii``, ``tb_regs``, ``tb_stats``, ``tb_store_traffic``,
-  ``tb_time_unit``). ``tb_psfp`` is left out, because Verilator 5.052 stops
-  with an internal error on a type declared inside one of its blocks. A unit bench elaborates its unit
-  with parameters of its own, so its counts add hits to the points of both
+  ``tb_mac_xgmii``, ``tb_regs``, ``tb_stats``, ``tb_store_frer``,
+  ``tb_store_traffic``, ``tb_time_unit``). ``tb_psfp`` is left out, because under Verilator its
+  first seed stops on a failed stream gate assertion that the simulator does
+  not report. A unit bench elaborates its unit with parameters of its own,
+  so its counts add hits, line by line and arm by arm, to the points of both
   variants' harness runs and bring no points of their own.
 
 ``make coverage-full``, part of ``make regress``, adds four top-level tests
-of the cell switch, ``tb_bridge_smoke`` and ``tb_bridge_ring``, and six more
+of the cell switch, ``tb_bridge_smoke`` and ``tb_bridge_ring``, and five more
 unit benches. Every test of both sets also runs in the simulator's test
 target.
 
@@ -890,6 +891,10 @@ took a third of the whole ``-O0`` build. Modules are not inlined, which
 makes that harness a quarter smaller, and Verilator's lifetime passes are
 off, because they took two thirds of its verilation time. The testbench's
 own lines are not counted (``dv/coverage/testbench.vlt``).
+
+Every build and run writes its CPU time, compile jobs included, next to its
+log, and the report prints them in seconds with their total, so the share of
+``make ci`` that coverage takes is seen in every run.
 
 Results
 -------
