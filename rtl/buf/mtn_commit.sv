@@ -177,33 +177,27 @@ module mtn_commit
   end
   assign other_ready[N_LINE_PORTS] = rec_ready_i[HOST_LANE];
 
-  always_comb begin
+  // First ready line port at or after the pointer, with a found bit on top
+  function automatic logic [PORT_IDX_W:0] line_pick(input logic [N_LINE_PORTS-1:0] ready,
+                                                    input logic [PORT_IDX_W-1:0] ptr);
     logic [PORT_IDX_W:0] index;
-    logic [   OTHER_W:0] other_index;
-    fast_found = 1'b0;
-    fast_pick  = '0;
+    line_pick = '0;
     for (int unsigned i = 0; i < N_LINE_PORTS; i++) begin
-      index = (PORT_IDX_W + 1)'(fast_ptr_q) + (PORT_IDX_W + 1)'(i);
+      index = (PORT_IDX_W + 1)'(ptr) + (PORT_IDX_W + 1)'(i);
       if (index >= (PORT_IDX_W + 1)'(N_LINE_PORTS)) begin
         index = index - (PORT_IDX_W + 1)'(N_LINE_PORTS);
       end
-      if (!fast_found && fast_ready[index[PORT_IDX_W-1:0]]) begin
-        fast_found = 1'b1;
-        fast_pick  = index[PORT_IDX_W-1:0];
+      if (!line_pick[PORT_IDX_W] && ready[index[PORT_IDX_W-1:0]]) begin
+        line_pick = {1'b1, index[PORT_IDX_W-1:0]};
       end
     end
-    express_found = 1'b0;
-    express_pick  = '0;
-    for (int unsigned i = 0; i < N_LINE_PORTS; i++) begin
-      index = (PORT_IDX_W + 1)'(express_ptr_q) + (PORT_IDX_W + 1)'(i);
-      if (index >= (PORT_IDX_W + 1)'(N_LINE_PORTS)) begin
-        index = index - (PORT_IDX_W + 1)'(N_LINE_PORTS);
-      end
-      if (!express_found && express_ready[index[PORT_IDX_W-1:0]]) begin
-        express_found = 1'b1;
-        express_pick  = index[PORT_IDX_W-1:0];
-      end
-    end
+  endfunction
+
+  assign {fast_found, fast_pick} = line_pick(fast_ready, fast_ptr_q);
+  assign {express_found, express_pick} = line_pick(express_ready, express_ptr_q);
+
+  always_comb begin
+    logic [OTHER_W:0] other_index;
     other_found = 1'b0;
     other_pick  = '0;
     for (int unsigned i = 0; i <= N_LINE_PORTS; i++) begin
