@@ -322,6 +322,11 @@ Per-stream filtering and policing
   bridge, because every gate's next entry is refilled after the step edge
   (LR-11). ``tb_psfp_step_ends`` and ``tb_psfp_bridge_step_ends`` fail on
   it and are listed.
+* Under Verilator, ``tb_psfp`` seed 1 fails the stream gate assertion
+  ``EntryTakenOnlyWhenDue`` at 206,023 ns while all 32 gates change in one
+  cycle, with random or zero start values. The simulator passes, and the
+  disagreement has not been explained, so the bench is left out of
+  coverage.
 * ``tb_top_psfp_change`` checks two stream gates with a 12 ns tolerance at
   entry edges, and ``tb_top_psfp_window`` and ``tb_top_psfp_change`` use
   20 us entries, below the 23 us shortest interval. No top-level test checks

@@ -31,6 +31,11 @@ level interrupt.
   directions, per-port error and traffic counters, SFD timestamps in both
   directions, frames past the maximum length (at most 2,048 bytes) cut and
   counted.
+- Lane crossings: each rx and tx lane crosses between its line clock and the
+  core through a shallow crossing FIFO of data words and a sideband FIFO of
+  one entry per frame, and keeps its depth in one core-side RAM per port and
+  direction. A reset of either side empties the whole path at a frame
+  boundary, and the frames and copies it loses are counted.
 - PTP time unit: seconds, nanoseconds and fraction, rate adjustment, offset
   steps applied by every replica at the same master time with a 16-bit step
   epoch, PPS output and two capture inputs.
@@ -43,11 +48,14 @@ level interrupt.
 - Shared buffer of 64-byte cells in four single-port banks, one cell write and
   one cell read every four cycles, free list and cell chains, reference
   counts, reserves and shared pools for cells and queue entries. Write slots
-  serve express lanes first, 10G ahead of 1G, and commit enqueues express
-  copies first at a fixed policing and replication latency.
+  serve express lanes first, 10G ahead of 1G, and commit stages and enqueues
+  10G express frames ahead of 1G express frames, and those ahead of the
+  rest, at a fixed policing and replication latency.
 - Egress queues of eight classes per port, strict priority and a credit-based
-  shaper per class, a read-slot arbiter that serves urgent lanes and express
-  starts by speed, 10G first, tx records, `TX_OVERRUN` counted from the end
+  shaper per class, a read-slot arbiter that ranks 10G express starts above
+  urgent 10G lanes and keeps the start rank for scheduled classes behind a
+  pending copy, selection of 10G express lanes first, tx records,
+  `TX_OVERRUN` counted from the end
   of a frame's last fragment, and a count of records written per lane, with the
   outcome of the last eight, so that copies sent before a tx reset count as
   transmitted and late ones as dropped.
@@ -76,9 +84,11 @@ level interrupt.
   Every copy of a gated port carries a latest start and the gate change
   generation of its port, MAC tx returns a copy that is late, of another
   step epoch or of an earlier configuration, and returned copies wait per
-  class, so a late copy never holds back another class.
+  class, so a late copy never holds back another class. An admin close
+  advances the generation before the class closes.
 - Per-stream filtering and policing (IEEE 802.1Qci): maximum SDU filters with
-  blocking, stream gates with their own lists and internal priority, and
+  blocking, stream gates with their own lists and internal priority, kept by
+  one shared list engine and judged at each frame's ingress SFD time, and
   color-aware two-rate three-color meters. Yellow frames carry DEI and use no
   reserve cells.
 - Frame replication and elimination (IEEE 802.1CB): sequence generation on
