@@ -76,9 +76,8 @@ Failing tests
 
 Each of these is in ``dv/known_failures.txt``.
 
-* ``tb_perf_tsn_1518`` (seed 1, full size in ``make perf``): 551.5 ns at
-  10 Gb/s before the read slots were ranked by speed. With a tenth of the
-  frames it passes at 247.3 ns, and the full run has not been repeated.
+* ``tb_psfp_step_ends`` and ``tb_psfp_bridge_step_ends`` (seed 1): a stream
+  gate change just after a time step lands late (LR-11, under policing).
 * Coverage below 90% in ``make ci`` (see above), listed as
   ``coverage.<variant>.<lines|branches>`` so that the target reports the
   miss and fails only on a build, a run or a count that fails.
@@ -140,7 +139,8 @@ MAC
 * Link fault detection is simplified: one fault ordered set raises the fault
   and 128 columns without one clear it.
 * An rx reset in mid-frame on GMII counts the rest of the frame as one
-  alignment error.
+  alignment error, unless the first byte after the reset is a preamble, SFD
+  or SMD value, which starts a new packet.
 * The two octet counters share one high-word latch, so software must read the
   low word first.
 * A tx underrun cannot be prevented by the MAC. It relies on the read

@@ -1027,7 +1027,11 @@ Resets
   core drops the partial frame (see Receive lane crossing in the clocking
   notes). Frames that had ended on the wire but were lost in the lanes are
   given in ``rx_lost_o`` in the same pulse. On GMII the rest of the
-  interrupted frame counts as one alignment error. The settings return to
+  interrupted frame counts as one alignment error, unless its first byte
+  after the reset is a preamble byte or an SFD or SMD value. Such a tail is
+  taken as a new packet and counted by the rules for that packet, because
+  the decoder cannot tell it from a packet that starts in that cycle. The
+  settings return to
   their reset values until the next transfer from the core domain. An open
   MAC merge assembly is dropped and not counted, and the continuation
   fragments of its frame that arrive after the reset count as SMD errors.

@@ -1601,10 +1601,10 @@ module mac_bench #(
     bytes_t data;
     int unsigned flushes;
     int mark;
-    // No preamble or SFD value inside, so the tail after the reset is one
-    // alignment error on GMII and ignored on XGMII
+    // No preamble, SFD or SMD value inside, so the tail after the reset is
+    // one alignment error on GMII and ignored on XGMII
     data = make_frame(600, 16'h0800);
-    foreach (data[index]) if (data[index] == 8'h55 || data[index] == 8'hD5) data[index] = 8'h00;
+    foreach (data[index]) if (starts_packet(data[index])) data[index] = 8'h00;
     queue_frame(with_fcs(data), mark);
     queue_gap(12);
     // Reset the receive side in the middle of the frame
@@ -1660,10 +1660,10 @@ module mac_bench #(
         queue_gap(12);
       end
     end
-    // No preamble or SFD value inside, so the tail after an rx reset is one
-    // alignment error on GMII and ignored on XGMII
+    // No preamble, SFD or SMD value inside, so the tail after an rx reset is
+    // one alignment error on GMII and ignored on XGMII
     data = make_frame(600, 16'h0800);
-    foreach (data[index]) if (data[index] == 8'h55 || data[index] == 8'hD5) data[index] = 8'h00;
+    foreach (data[index]) if (starts_packet(data[index])) data[index] = 8'h00;
     queue_frame(with_fcs(data), mark);
     queue_gap(12);
     cycles = 0;
@@ -1750,10 +1750,18 @@ module mac_bench #(
     end
   end
 
+  // A GMII carrier whose first byte is one of these is taken as a packet
+  function automatic bit starts_packet(byte unsigned value);
+    byte unsigned codes[12] = '{8'h55, 8'hD5, 8'hE6, 8'h4C, 8'h7F, 8'hB3, 8'h61, 8'h52, 8'h9E, 8'h2A,
+                                8'h07, 8'h19};
+    foreach (codes[index]) if (value == codes[index]) return 1'b1;
+    return 1'b0;
+  endfunction
+
   function automatic bytes_t no_preamble_frame(int unsigned length);
     bytes_t data;
     data = make_frame(length, 16'h0800);
-    foreach (data[index]) if (data[index] == 8'h55 || data[index] == 8'hD5) data[index] = 8'h00;
+    foreach (data[index]) if (starts_packet(data[index])) data[index] = 8'h00;
     return data;
   endfunction
 
