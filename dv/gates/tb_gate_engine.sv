@@ -84,6 +84,7 @@ module tb_gate_engine;
       .gate_status_o(status),
       .gate_runs_o  (runs),
       .gate_generation_o(generation),
+      .renew_i      ('0),
       .irq_change_o (irq_change)
   );
 
