@@ -461,7 +461,7 @@ Formal proofs
 Mutants
 -------
 
-The table holds 77 rows. M47 to M84 come from a second draw over every RTL
+The table holds 76 rows. M47 to M84 come from a second draw over every RTL
 file that had no row, about one row per 300 lines of logic, with the small
 files of a unit drawn as one group (``dv/mutants/draw --seed second-draw
 --plan dv/mutants/draw_groups.txt``). The models of the PDK's RAM macros
@@ -495,10 +495,12 @@ M91 over the commit admission file (``--seed commit-draw``).
   ``make formal``, which is part of the same CI run.
 * M62 and M90 are proved with eqy. M84 is proved at one port of each kind
   with the bridge's table sizes, not at the size of the cell switch.
-* Eleven rows have left the table because rewrites removed their lines,
+* Twelve rows have left the table because rewrites removed their lines,
   moved them to other files or left their text in several places (M08, M13,
-  M14, M18, M35, M36, M37, M38, M44, M45, M47). M37 had survived and was not
-  proved equivalent before its line went, and M44 had been proved.
+  M14, M18, M35, M36, M37, M38, M44, M45, M47, M48). M37 had survived and
+  was not proved equivalent before its line went, and M44 had been proved.
+  M48 went with the flow meter's new sum stages, and no row has been drawn
+  over the new meter lines yet.
 * In the CI run of this tree the 77 rows gave 71 killed, 5 proved
   equivalent and 1 waived (M17), with no survivor, but the proof of M61 then
   failed to elaborate, so M61 counts as a surviving known issue. A mutant now runs against
