@@ -196,7 +196,7 @@ full-size `perf` runs have not been repeated since. The `test` and
 | The same with 1,518-byte frames | 0 of 56,000 | zero loss | `perf` (`tb_perf_linerate_1518`) |
 | The same with mixed frame sizes | 0 of 56,000 | zero loss | `perf` (`tb_perf_linerate_mixed`) |
 | Loss with every feature on (gates switching on every port, MAC merge active, a quarter of the streams replicated or recovered), 64-byte, 1,518-byte and mixed frames, same frame counts | 0 of 56,000 in each | zero loss | `perf` (`tb_perf_tsn_64`, `tb_perf_tsn_1518`, `tb_perf_tsn_mixed`) |
-| Express latency with every feature on, last ingress byte to egress SFD | 1G: 1,024 ns, 960 ns, 944 ns; 10G: 346 ns, 552 ns, 331 ns (64-byte, 1,518-byte, mixed runs), before the read slots were ranked by speed | 2 us, 500 ns | `perf` (`tb_perf_tsn_*`), missed at 10G in the 1,518-byte run, not repeated |
+| Express latency with every feature on, last ingress byte to egress SFD | 1G: 906.0 ns (1,518-byte run), 983.1 ns (mixed); 10G: 253.4 ns, 297.5 ns, 0 of 56,000 lost in each, on commit da700f1 of this tree; the 64-byte run (1,024 ns and 346 ns) is from before this tree's changes | 2 us, 500 ns | `perf` (`tb_perf_tsn_1518`, `tb_perf_tsn_mixed`, `tb_perf_tsn_64`) |
 | Express latency with an express stream into every egress port at once against preemptable load at line rate, 200 cycles | 1,117.5 ns at 1G, 391.5 ns at 10G, 0 lost, measured on the express latency changes before the scheduler changes joined them | 2 us, 500 ns | `perf` (`tb_perf_cyclic`) |
 | Express latency, last ingress byte to egress SFD, preemptable load on the same port | 260.9 ns at 10G, 855.2 ns at 1G (worst of the mixed and the line-rate preemptable load) | 500 ns, 2 us | `perf-short` (`tb_perf_latency`, which runs at full size there) |
 | Express latency, flood bursts ahead | 207.2 ns at 10G, 937.0 ns at 1G | 500 ns, 2 us | `test` (`tb_top_express`) |
