@@ -521,8 +521,9 @@ The figures below come from the runs named, on seed 1 unless noted.
    * - Express latency with every feature on, 10G and 1G, 64-byte,
        1,518-byte and mixed runs
      - 0.5 us, 2 us
-     - 346, 552 and 331 ns; 1,024, 960 and 944 ns (one 10G frame of 1,952
-       over the target in the 1,518-byte run)
+     - 1,518-byte and mixed runs 253.4 and 297.5 ns, 906.0 and 983.1 ns;
+       64-byte run 346 and 1,024 ns from before the lane crossing and read
+       rank changes
      - ``tb_perf_tsn_*``
    * - Express latency behind 64-byte flood bursts, 10G and 1G
      - 0.5 us, 2 us
