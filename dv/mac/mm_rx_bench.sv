@@ -320,7 +320,9 @@ module mm_rx_bench #(
           item = symbols.pop_front();
           data[8*lane+:8] = item.value;
           control[lane] = item.control;
-          if (item.mark >= 0) mark_ns[item.mark] = edge_count + 2;
+          // A start on lane 4 is stamped 3.2 ns after its column, the wire
+          // time of lane 4, whatever the bench's clock period
+          if (item.mark >= 0) mark_ns[item.mark] = edge_count + 2 + (lane >= 4 ? 3 : 0);
         end
       end
       xgmii_rxd <= data;
