@@ -12,29 +12,25 @@ Features not built
 * Layout (``make pnr``), equivalence of the netlist, netlist simulation from
   unknown values, and the fast corner have not been run. Hold timing has not
   been checked.
-* ``make coverage`` runs in ``make ci`` over a reduced set of runs and
-  misses 90% of lines and branches on both variants (87.5% of lines and 81.9% of branches of the cell switch, 89.0% and 81.0% of the drive bridge). Under
-  Verilator at ``-O0`` the cell switch harness simulates about 0.26 us a
-  CPU-second and the unit benches run about ten times slower than in the
-  simulator, so CI affords one harness run of each variant
-  (``tb_top_smoke``, ``tb_bridge_regs``) and ten unit benches. ``tb_psfp``
-  is left out, because Verilator 5.052 stops with an internal error on a type
-  declared inside one of its blocks. The MAC
-  merge benches, ``tb_bridge_ring`` and the other top-level tests run in the
-  simulator only, and ``make coverage-full`` (part of ``make regress``) adds
-  some of them. ``coverage-full`` has not been run.
-* ``make ci`` misses its budget. The last ``.ci/run`` on 8 cores stopped
-  after 29 minutes and 202 CPU-minutes at the failed proof of M61, with every
-  test, coverage and mutant run done and 3 of the 17 proofs, so a whole run
-  needs about 220 CPU-minutes, against 180. The largest parts are the top-level tests on one seed
-  each (about 70 CPU-minutes), coverage (about 40, of which the cell switch
-  harness build alone is about 13), the short perf runs (about 25), the
-  proofs (about 25) and the mutants (about 17). A run pinned to two cores was
-  stopped after 50 minutes with 2 of its 194 test runs done, so the time on
-  2 cores is not measured. We expect about two hours there, past the 120
-  minutes that a CI run is given. The further seeds, the full perf runs and
-  the longer coverage runs already wait in ``make regress``, so a further
-  cut needs shorter top-level tests or a faster coverage build.
+* ``make coverage`` runs in ``make ci`` over one harness run of each
+  variant (``tb_top_smoke``, ``tb_bridge_regs``) and eleven unit benches,
+  because under Verilator at ``-O0`` the harnesses and benches run about ten
+  times slower than in the simulator. Lines reach 93.3% (cell switch) and
+  93.9% (drive bridge), but branches miss 90% at 88.9% and 89.5%, most of
+  the misses in the store (80.5% of its branches). ``tb_psfp`` is left out
+  (see the policing section). The MAC merge benches, ``tb_bridge_ring`` and
+  the other top-level tests run in the simulator only, and ``make
+  coverage-full`` (part of ``make regress``) adds some of them.
+  ``coverage-full`` has not been run. No exclusion is written yet.
+* ``make ci`` misses its budget. The last ``.ci/run`` (commit 643f549),
+  pinned to 6 of the 8 cores, took 38.3 minutes and 220 CPU-minutes against
+  180, of which coverage took 47 and the mutants 13. A run pinned to two
+  cores beside it was stopped before its tests had run, so the time on two
+  cores is not measured. At 220 CPU-minutes it would need about two hours
+  there. The simulator now runs one thread a run, which halved the CPU time
+  of a whole-switch test, but the runs added this round and the coverage
+  benches took that back. A further cut needs shorter top-level tests or a
+  faster coverage build.
 * The express latency budget of the egress specification, with every lane
   of the switch loaded, sums to 498.8 ns at 10 Gb/s against 500 ns, which
   leaves no margin, and to 3,766 ns at 1 Gb/s against 2 us. At 1 Gb/s the
@@ -78,9 +74,11 @@ Each of these is in ``dv/known_failures.txt``.
 
 * ``tb_psfp_step_ends`` and ``tb_psfp_bridge_step_ends`` (seed 1): a stream
   gate change just after a time step lands late (LR-11, under policing).
-* Coverage below 90% in ``make ci`` (see above), listed as
-  ``coverage.<variant>.<lines|branches>`` so that the target reports the
-  miss and fails only on a build, a run or a count that fails.
+* ``tb_sched_dr10`` (seed 1): two express copies come back late (under
+  gates and scheduler).
+* Branch coverage below 90% in ``make ci`` (see above), listed as
+  ``coverage.<variant>.branches`` so that the target reports the miss and
+  fails only on a build, a run or a count that fails.
 
 Weaknesses
 ==========
@@ -289,6 +287,10 @@ Gates and scheduler
 * After a time step of about 1.7 x 10^9 s, a change requested right away
   gave a ``remain`` of 1,068,434 ns where the close was 20,593 ns ahead, the
   unsafe direction (``tb_sched`` seed 8, a seed outside CI, not traced).
+* ``tb_sched_dr10`` (seed 1) fails: two express copies come back late near
+  the end of the run, although picked 17 us before their latest start, so
+  by a gate generation advance. It passed before the admin close and stale
+  copy advances joined the read rank changes, and it has not been traced.
 * ``hold_remain`` read 151 ns below its rule once, in ``tb_gate_engine``
   seed 2 with its directed part shifted by 27,270 ns (not traced).
 * The specification gives no cycle figure for the event of a too-long drop
@@ -501,18 +503,20 @@ M91 over the commit admission file (``--seed commit-draw``).
   was not proved equivalent before its line went, and M44 had been proved.
   M48 went with the flow meter's new sum stages, and no row has been drawn
   over the new meter lines yet.
-* In the CI run of this tree the 77 rows gave 71 killed, 5 proved
-  equivalent and 1 waived (M17), with no survivor, but the proof of M61 then
-  failed to elaborate, so M61 counts as a surviving known issue. A mutant now runs against
-  every seed of its test, those that CI leaves to ``make regress``
-  included, so that fewer CI seeds never let a mutant survive.
+* In the last CI run of this tree the 76 rows gave 69 killed, 4 proved
+  equivalent (M33, M62, M84, M90), 2 waived (M17, M50) and M61 surviving
+  as a listed known issue. A mutant runs against every seed of its test,
+  those that CI leaves to ``make regress`` included, and a kill counts only
+  when the test ran.
 
 Physical design
 ---------------
 
-* With every unit in, the cell switch synthesizes to about 3.35 million
-  cells and 755 RAM macros (``make synth``), 589 of them small register
-  files, which will be hard to place.
+* With every unit in and every module kept, the cell switch synthesized to
+  about 3.06 million cells and 795 RAM macros before this round's lane
+  crossings (``make synth``), which will be hard to place. The lane
+  crossings remove about 120,000 flops and add about 60 register-file
+  macros (counted from the RTL), and no synthesis has been run on them.
 * Synthesis warns of about 20 array reads that can pass the end of an array,
   most in the store. Their indices stay in range by construction, which
   assertions check in simulation.

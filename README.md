@@ -131,20 +131,16 @@ and the longer unit tests on one seed, the other unit tests on two to four.
 today). A release passes both. `make regress` has not had a complete run on
 this tree.
 
-The last `.ci/run` of this tree, on 8 cores with an empty HOME, stopped
-after 29 minutes and 202 CPU-minutes when the proof of M61 failed to
-elaborate. By then every test, coverage and mutant run had finished, and 3
-of the 17 proofs; the others take about 20 CPU-minutes more, so a whole run
-needs about 220 CPU-minutes, against the 180 aimed at and 30 minutes on 8
-cores. That run also found seven store bench runs failing, now listed, and
-M61 is now a listed surviving mutant, so the whole run has not passed yet.
-A separate `make -j8 formal` of the final tree passed, with 14 runs and 4
-equivalence proofs. A run pinned to two cores (`taskset -c 0,1`) on an
-earlier commit of this tree was stopped after 50 minutes, when it had
-finished lint, the mutants and most of coverage but only 2 of its 194 test
-runs, so the time on 2 cores was not measured. At those CPU-minutes we expect
-about two hours there, past the 100 minutes aimed at and the 120 minutes
-that a CI run is given (`doc/known_issues.rst`).
+The last `.ci/run` of this tree before its final fixes (commit 643f549),
+in a clean clone with an empty HOME and pinned to 6 of the 8 cores, took
+38.3 minutes and 220 CPU-minutes, against the 180 CPU-minutes aimed at. It
+found two failing runs, which are now fixed (`tb_mm_rx`) or listed
+(`tb_sched_dr10`). A run pinned to two cores was started beside it on the
+other two cores and stopped after 75 minutes, when it had finished lint,
+coverage, the mutants and the short perf runs but not the tests, so the
+time on two cores is not measured. At 220 CPU-minutes it would need about
+two hours there, past the 100 minutes aimed at (`doc/known_issues.rst`).
+The simulator runs one thread a run.
 
 The top-level tests of the cell switch share one testbench top,
 `dv/top/tb_top.sv`, which runs the test named by `+TEST=<name>`. Each test is
@@ -184,11 +180,11 @@ runs check zero loss and every assertion, but their figures are not results.
 ## Measured results
 
 The figures below were measured by the make target named in each row. The
-targets are those of the requirements. The `perf` and `synth` rows come from
-runs before this tree's changes to the read and write slots, commit, the
-scheduler and the tx tracker, except where a row says otherwise, and the
-full-size `perf` runs have not been repeated since. The `test` and
-`perf-short` rows come from the CI run of this tree.
+targets are those of the requirements. The `synth` rows and the
+`tb_perf_linerate_*` rows come from runs before this tree's changes, and the
+full-size `tb_perf_tsn_1518` and `tb_perf_tsn_mixed` runs from commit
+da700f1 of this tree. The `test`, `perf-short` and `coverage` rows come
+from the last CI run of this tree (commit 643f549).
 
 | Result | Measured | Target | Make target (test) |
 |---|---|---|---|
@@ -197,29 +193,28 @@ full-size `perf` runs have not been repeated since. The `test` and
 | The same with mixed frame sizes | 0 of 56,000 | zero loss | `perf` (`tb_perf_linerate_mixed`) |
 | Loss with every feature on (gates switching on every port, MAC merge active, a quarter of the streams replicated or recovered), 64-byte, 1,518-byte and mixed frames, same frame counts | 0 of 56,000 in each | zero loss | `perf` (`tb_perf_tsn_64`, `tb_perf_tsn_1518`, `tb_perf_tsn_mixed`) |
 | Express latency with every feature on, last ingress byte to egress SFD | 1G: 906.0 ns (1,518-byte run), 983.1 ns (mixed); 10G: 253.4 ns, 297.5 ns, 0 of 56,000 lost in each, on commit da700f1 of this tree; the 64-byte run (1,024 ns and 346 ns) is from before this tree's changes | 2 us, 500 ns | `perf` (`tb_perf_tsn_1518`, `tb_perf_tsn_mixed`, `tb_perf_tsn_64`) |
-| Express latency with an express stream into every egress port at once against preemptable load at line rate, 200 cycles | 1,117.5 ns at 1G, 391.5 ns at 10G, 0 lost, measured on the express latency changes before the scheduler changes joined them | 2 us, 500 ns | `perf` (`tb_perf_cyclic`) |
-| Express latency, last ingress byte to egress SFD, preemptable load on the same port | 260.9 ns at 10G, 855.2 ns at 1G (worst of the mixed and the line-rate preemptable load) | 500 ns, 2 us | `perf-short` (`tb_perf_latency`, which runs at full size there) |
-| Express latency, flood bursts ahead | 207.2 ns at 10G, 937.0 ns at 1G | 500 ns, 2 us | `test` (`tb_top_express`) |
+| Express latency with an express stream into every egress port at once against preemptable load at line rate, 10 cycles | 1,072.0 ns at 1G, 382.7 ns at 10G, 0 lost | 2 us, 500 ns | `perf-short` (`tb_perf_cyclic`) |
+| Express latency, last ingress byte to egress SFD, preemptable load on the same port | 283.2 ns at 10G, 879.2 ns at 1G (worst of the mixed and the line-rate preemptable load) | 500 ns, 2 us | `perf-short` (`tb_perf_latency`, which runs at full size there) |
+| Express latency, flood bursts ahead | 213.5 ns at 10G, 976.6 ns at 1G | 500 ns, 2 us | `test` (`tb_top_express`) |
 | Gate changes against the model of the gate timeline | 0 core cycles of error | one core cycle | `test` (`tb_sched_run`, `tb_gate_engine`) |
 | Closed class starting a frame, over 1,000 gate cycles with a mid-run change, and with steps, configuration changes and windows past 2^24 ns | none | none | `test` (`tb_top_gates`, `tb_top_gate_long_window`, `tb_sched_run`, `tb_sched`, `tb_sched_closing`) |
-| Worst timestamp error against the model's wire time | 4.8 ns on GMII, 5.2 ns on XGMII (ingress), 5.1 ns on both (egress) | one line period (8 ns, 6.4 ns) | `test` (`tb_top_trap`, `tb_top_tsfifo`) |
+| Worst timestamp error against the model's wire time | 4.9 ns on GMII, 5.4 ns on XGMII (ingress), 5.1 ns and 3.7 ns (egress) | one line period (8 ns, 6.4 ns) | `test` (`tb_top_trap`, `tb_top_tsfifo`) |
 | Latency statistics against the model | exact, also across offset steps | exact | `test` (`tb_top_ptp_step`, every top-level test) |
 | Per-stream invariant, frames times copies against copies sent plus drops | exact in every top-level test, buffer exhaustion with replicated copies included | exact | `test` (`tb_top_exhaust`, `tb_top_exhaust_frer`, every top-level test) |
 | Destination-keyed streams with random keys accepted | 1,024 of 1,024 | all | `test` (`tb_top_streams`) |
-| Core clock, worst setup slack at the slow corner | +13 ps cell switch (before the last meter change, `doc/timing.rst`); -220 ps drive bridge (56 endpoints, in the flow meter and the gate timelines) | no negative slack | `synth`, met for the cell switch, missed for the drive bridge |
+| Core clock, worst setup slack at the slow corner, ideal clocks | drive bridge +31 ps (synthesis aimed at 90% of the period); cell switch -197 ps (83 endpoints), both before this tree's lane crossing, stream gate and latency changes (`doc/timing.rst`) | no negative slack | `synth`, met for the drive bridge, missed for the cell switch |
 | Line clocks, worst setup slack | +849 ps or more | no negative slack | `synth` |
-| Size of the cell switch, drive bridge | 3,714,331 cells and 719 RAM macros, 970,563 cells and 153 RAM macros | | `synth` |
-| Line and branch coverage of the RTL (each arm of if, case and ?: is a branch), over `tb_top_smoke` or `tb_bridge_regs` and ten unit benches | cell switch 87.5% and 81.9%, drive bridge 89.0% and 81.0% | 90% each | `coverage`, missed |
-| `.ci/run` | about 220 CPU-minutes (202 in a run stopped after 29 min on 8 cores); 2 cores not measured | 100 min on 2 cores, 30 min on 8, 180 CPU-minutes | `ci`, missed |
+| Size of the cell switch, drive bridge, every module kept | 3,057,283 cells, 714,742 flops and 795 macros; 825,427 cells, 201,041 flops and 173 macros, before the lane crossings moved into RAM | | `synth` (`SYN_HIERARCHY=units`) |
+| Line and branch coverage of the RTL (each arm of if, case and ?: is a branch), over `tb_top_smoke` or `tb_bridge_regs` and eleven unit benches | cell switch 93.3% and 88.9%, drive bridge 93.9% and 89.5% | 90% each | `coverage`, lines met, branches missed |
+| `.ci/run` | 220 CPU-minutes and 38.3 minutes on 6 cores; 2 cores not measured | 100 min on 2 cores, 30 min on 8, 180 CPU-minutes | `ci`, missed |
 
 The `tb_perf_linerate_*` runs have gates, preemption and replication off,
-and the `tb_perf_tsn_*` runs have them on. Of the 77 mutants of
+and the `tb_perf_tsn_*` runs have them on. Of the 76 mutants of
 `dv/mutants/mutants.tsv` (`make mutants`, deliberate test bugs applied to a
-copy), 71 are killed by their tests, four are proved equivalent with eqy (M33, M62,
-M84 and M90), one, M17, is waived with its reason in
+copy), 69 are killed by their tests, four are proved equivalent with eqy
+(M33, M62, M84 and M90), two, M17 and M50, are waived with their reasons in
 `dv/mutants/waivers.tsv`, and M61 survives as a listed known issue, because
-its proof was written before the tx tracker's split and no longer
-elaborates.
+its miter with the split tx tracker does not finish.
 
 ## Known issues
 
