@@ -1190,6 +1190,7 @@ module sched_bench #(
 
   // DR-10: every express lane loaded, frames offered near every close
   task automatic dr10_run();
+    int unsigned late_before_drain;
     for (int p = 0; p < N_LINE; p++) begin
       set_lanes(p, 8'h00);
       traffic[p] = 8'h0f;
@@ -1210,8 +1211,13 @@ module sched_bench #(
       wait_ns(600_000);
     join
     wait fork;
+    // The drain installs new lists, and MAC tx returns the express copies
+    // selected before their acceptance late, as it must.
+    late_before_drain = express_late;
     drain_open(1_000_000);
-    if (express_late != 0) fail($sformatf("%0d express copies went late", express_late));
+    if (late_before_drain != 0) begin
+      fail($sformatf("%0d express copies went late", late_before_drain));
+    end
   endtask
 
   // SR-1: copies returned late by the MAC, forced and real, come back in
