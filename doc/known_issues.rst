@@ -74,8 +74,6 @@ Each of these is in ``dv/known_failures.txt``.
 
 * ``tb_psfp_step_ends`` and ``tb_psfp_bridge_step_ends`` (seed 1): a stream
   gate change just after a time step lands late (LR-11, under policing).
-* ``tb_sched_dr10`` (seed 1): two express copies come back late (under
-  gates and scheduler).
 * Branch coverage below 90% in ``make ci`` (see above), listed as
   ``coverage.<variant>.branches`` so that the target reports the miss and
   fails only on a build, a run or a count that fails.
@@ -287,10 +285,6 @@ Gates and scheduler
 * After a time step of about 1.7 x 10^9 s, a change requested right away
   gave a ``remain`` of 1,068,434 ns where the close was 20,593 ns ahead, the
   unsafe direction (``tb_sched`` seed 8, a seed outside CI, not traced).
-* ``tb_sched_dr10`` (seed 1) fails: two express copies come back late near
-  the end of the run, although picked 17 us before their latest start, so
-  by a gate generation advance. It passed before the admin close and stale
-  copy advances joined the read rank changes, and it has not been traced.
 * ``hold_remain`` read 151 ns below its rule once, in ``tb_gate_engine``
   seed 2 with its directed part shifted by 27,270 ns (not traced).
 * The specification gives no cycle figure for the event of a too-long drop

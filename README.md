@@ -134,8 +134,9 @@ this tree.
 The last `.ci/run` of this tree before its final fixes (commit 643f549),
 in a clean clone with an empty HOME and pinned to 6 of the 8 cores, took
 38.3 minutes and 220 CPU-minutes, against the 180 CPU-minutes aimed at. It
-found two failing runs, which are now fixed (`tb_mm_rx`) or listed
-(`tb_sched_dr10`). A run pinned to two cores was started beside it on the
+found two failing runs, whose testbenches are now fixed (`tb_mm_rx`
+expected the old lane 4 stamp, and `tb_sched_dr10` counted the express
+copies that the drain's new lists return late, as the specification says). A run pinned to two cores was started beside it on the
 other two cores and stopped after 75 minutes, when it had finished lint,
 coverage, the mutants and the short perf runs but not the tests, so the
 time on two cores is not measured. At 220 CPU-minutes it would need about
