@@ -59,8 +59,9 @@ Features not built
   by ``tb_mac_merge_gmii``), which follows from the standard's larger
   minimum fragment.
 * Timing at the slow corner with every unit in (``make synth``): the drive
-  bridge meets the core clock by 31 ps on ideal clocks and 306 ps by the
-  estimate of the layout, with synthesis aimed at 90% of the period. The
+  bridge of this tree meets the core clock by 14 ps on ideal clocks and 287
+  ps by the estimate of the layout, with synthesis aimed at 90% of the
+  period, so its margin is thin. The
   cell switch misses (83 core endpoints, worst -197 ps on ideal clocks, 63
   ps by the estimate), in commit admission (-197 ps), the port gate
   remainder units (-163 ps), the port gate step (-83 ps) and the meter (-58
