@@ -282,6 +282,20 @@ Drive bridge (825,427 cells, 201,041 flops, 233,522 um2):
 The drive bridge has 173 macros: 10 of 2,048 x 39, 4 of 256 x 256, 40 of
 256 x 32, 15 of 256 x 128, 83 register files of 128 x 64 and 21 of 64 x 64.
 
+After the lane crossings moved into RAM
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The same run of the drive bridge on the tree with the rx and tx lanes in
+core-side RAM, the reworked stream gates and the express ranks
+(``make synth-drive_bridge SYN_HIERARCHY=units``) gives 743,715 cells,
+178,036 flops and 224,677 um2 with 185 macros, against 825,427 cells,
+201,041 flops and 233,522 um2 with 173 macros before. Each port
+(``mtn_port``) now has 76,597 cells and 19,118 flops, and the lane RAMs add
+6 register files of 64 x 64 to it. The flat run of the same tree
+(``make synth-drive_bridge``) meets the core clock by 14 ps on ideal clocks
+and by 287 ps by the estimate of the layout, with 752,609 cells. The cell
+switch has not been synthesized on this tree.
+
 Flop arrays over 4,096 bits
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
