@@ -527,17 +527,17 @@ The figures below come from the runs named, on seed 1 unless noted.
      - ``tb_perf_tsn_*``
    * - Express latency behind 64-byte flood bursts, 10G and 1G
      - 0.5 us, 2 us
-     - 277 ns, 913 ns
+     - 213.5 ns, 976.6 ns
      - ``tb_top_express``
    * - Express latency behind preemptable frames of every size (mixed load),
        10G and 1G
      - 0.5 us, 2 us
-     - 285 ns, 508 ns
+     - 268.4 ns, 418.9 ns
      - ``tb_perf_latency``
    * - Express latency with preemptable load at line rate on the same port,
        10G and 1G
      - 0.5 us, 2 us
-     - 269 ns, 823 ns
+     - 283.2 ns, 879.2 ns
      - ``tb_perf_latency``
    * - Ingress timestamp error, GMII and XGMII
      - one line period
