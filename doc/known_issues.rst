@@ -61,13 +61,11 @@ Features not built
 * Timing at the slow corner with every unit in (``make synth``): the drive
   bridge of this tree meets the core clock by 14 ps on ideal clocks and 287
   ps by the estimate of the layout, with synthesis aimed at 90% of the
-  period, so its margin is thin. The
-  cell switch misses (83 core endpoints, worst -197 ps on ideal clocks, 63
-  ps by the estimate), in commit admission (-197 ps), the port gate
-  remainder units (-163 ps), the port gate step (-83 ps) and the meter (-58
-  ps, before its overflow change). That run was made before this round's
-  lane crossing, stream gate and latency changes, and the cell switch has
-  not been synthesized since. See ``doc/timing.rst``.
+  period, so its margin is thin. The cell switch of this tree misses (334
+  core endpoints, worst -174 ps on ideal clocks and -35 ps by the
+  estimate), in the port gate remainder units (``hold_limited_o``) and
+  commit admission (-164 ps). See ``doc/timing.rst``.
+
 Failing tests
 =============
 
@@ -507,11 +505,11 @@ M91 over the commit admission file (``--seed commit-draw``).
 Physical design
 ---------------
 
-* With every unit in and every module kept, the cell switch synthesized to
-  about 3.06 million cells and 795 RAM macros before this round's lane
-  crossings (``make synth``), which will be hard to place. The lane
-  crossings remove about 120,000 flops and add about 60 register-file
-  macros (counted from the RTL), and no synthesis has been run on them.
+* With every unit in, the cell switch of this tree synthesizes to about
+  2.6 million cells (``make synth``), down from 3.0 million before the lane
+  crossings moved into RAM, with about 60 more register-file macros than
+  the 795 it had, which will be hard to place. Only the drive bridge has a
+  per-unit count of this tree.
 * Synthesis warns of about 20 array reads that can pass the end of an array,
   most in the store. Their indices stay in range by construction, which
   assertions check in simulation.

@@ -293,8 +293,13 @@ core-side RAM, the reworked stream gates and the express ranks
 (``mtn_port``) now has 76,597 cells and 19,118 flops, and the lane RAMs add
 6 register files of 64 x 64 to it. The flat run of the same tree
 (``make synth-drive_bridge``) meets the core clock by 14 ps on ideal clocks
-and by 287 ps by the estimate of the layout, with 752,609 cells. The cell
-switch has not been synthesized on this tree.
+and by 287 ps by the estimate of the layout, with 752,609 cells. The flat run of the cell switch on the same tree
+(``make synth-cell_switch``) gives 2,600,623 cells, 592,069 of them
+registers, against 3,014,473 cells and 713,472 flops before, and misses the
+core clock at 334 endpoints, worst -174 ps on ideal clocks and -35 ps by the
+estimate. The worst paths run into the hold bound of the port gate remainder
+units (``hold_limited_o``) and from commit admission into the frame table
+entry (-164 ps).
 
 Flop arrays over 4,096 bits
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^

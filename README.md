@@ -203,10 +203,10 @@ from the last CI run of this tree (commit 643f549).
 | Latency statistics against the model | exact, also across offset steps | exact | `test` (`tb_top_ptp_step`, every top-level test) |
 | Per-stream invariant, frames times copies against copies sent plus drops | exact in every top-level test, buffer exhaustion with replicated copies included | exact | `test` (`tb_top_exhaust`, `tb_top_exhaust_frer`, every top-level test) |
 | Destination-keyed streams with random keys accepted | 1,024 of 1,024 | all | `test` (`tb_top_streams`) |
-| Core clock, worst setup slack at the slow corner, ideal clocks | drive bridge +14 ps on this tree (+287 ps by the estimate of the layout, synthesis aimed at 90% of the period); cell switch -197 ps (83 endpoints) before this tree's lane crossing, stream gate and latency changes (`doc/timing.rst`) | no negative slack | `synth`, met for the drive bridge, missed for the cell switch |
+| Core clock, worst setup slack at the slow corner, ideal clocks | drive bridge +14 ps on this tree (+287 ps by the estimate of the layout, synthesis aimed at 90% of the period); cell switch -174 ps on this tree (334 endpoints, in the port gate remainder units and commit admission; -35 ps by the estimate) (`doc/timing.rst`) | no negative slack | `synth`, met for the drive bridge, missed for the cell switch |
 | Line clocks, worst setup slack | +849 ps or more | no negative slack | `synth` |
 | Size of the cell switch, drive bridge, every module kept | 3,057,283 cells, 714,742 flops and 795 macros; 825,427 cells, 201,041 flops and 173 macros, before the lane crossings moved into RAM | | `synth` (`SYN_HIERARCHY=units`) |
-| Size of the drive bridge on this tree, flat | 752,609 cells, 178,516 of them registers, 224,780 um2 by the estimate of the layout | | `synth` |
+| Size of the cell switch and the drive bridge on this tree, flat | 2,600,623 cells, 592,069 of them registers, 936,413 um2; 752,609 cells, 178,516 registers, 224,780 um2 (estimate of the layout) | | `synth` |
 | Line and branch coverage of the RTL (each arm of if, case and ?: is a branch), over `tb_top_smoke` or `tb_bridge_regs` and eleven unit benches | cell switch 93.3% and 88.9%, drive bridge 93.9% and 89.5% | 90% each | `coverage`, lines met, branches missed |
 | `.ci/run` | 220 CPU-minutes and 38.3 minutes on 6 cores; 2 cores not measured | 100 min on 2 cores, 30 min on 8, 180 CPU-minutes | `ci`, missed |
 
