@@ -25,8 +25,9 @@ Features not built
 * ``make ci`` misses its budget. The last ``.ci/run`` (commit 643f549),
   pinned to 6 of the 8 cores, took 38.3 minutes and 220 CPU-minutes against
   180, of which coverage took 47 and the mutants 13. A run pinned to two
-  cores beside it was stopped before its tests had run, so the time on two
-  cores is not measured. At 220 CPU-minutes it would need about two hours
+  cores beside it was stopped after 70 minutes with lint, coverage, the
+  mutants and the short perf runs done and 17 of its 203 test runs, so the
+  time on two cores is not measured. At 220 CPU-minutes it would need about two hours
   there. The simulator now runs one thread a run, which halved the CPU time
   of a whole-switch test, but the runs added this round and the coverage
   benches took that back. A further cut needs shorter top-level tests or a

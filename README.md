@@ -137,9 +137,9 @@ in a clean clone with an empty HOME and pinned to 6 of the 8 cores, took
 found two failing runs, whose testbenches are now fixed (`tb_mm_rx`
 expected the old lane 4 stamp, and `tb_sched_dr10` counted the express
 copies that the drain's new lists return late, as the specification says). A run pinned to two cores was started beside it on the
-other two cores and stopped after 75 minutes, when it had finished lint,
-coverage, the mutants and the short perf runs but not the tests, so the
-time on two cores is not measured. At 220 CPU-minutes it would need about
+other two cores and stopped after 70 minutes, when it had finished lint,
+coverage, the mutants and the short perf runs and 17 of its 203 test runs,
+so the time on two cores is not measured. At 220 CPU-minutes it would need about
 two hours there, past the 100 minutes aimed at (`doc/known_issues.rst`).
 The simulator runs one thread a run.
 
