@@ -1597,6 +1597,25 @@ module mac_bench #(
     check_counters("after core not ready");
   endtask
 
+  // An rx reset of four rx cycles, with the flush pulses counted over the
+  // core cycles of the window
+  task automatic pulse_rx_reset(input int unsigned window, output int unsigned flushes);
+    flushes = 0;
+    fork
+      begin
+        rx_rst_n <= 1'b0;
+        repeat (4) @(posedge rx_clk);
+        rx_rst_n <= 1'b1;
+      end
+      begin
+        repeat (window) begin
+          @(posedge clk);
+          if (rx_flush) flushes++;
+        end
+      end
+    join
+  endtask
+
   task automatic scenario_rx_reset();
     bytes_t data;
     int unsigned flushes;
@@ -1609,20 +1628,7 @@ module mac_bench #(
     queue_gap(12);
     // Reset the receive side in the middle of the frame
     repeat (200 / BYTES_PER_CYCLE + 40) @(posedge rx_clk);
-    flushes = 0;
-    fork
-      begin
-        rx_rst_n <= 1'b0;
-        repeat (4) @(posedge rx_clk);
-        rx_rst_n <= 1'b1;
-      end
-      begin
-        repeat (400) begin
-          @(posedge clk);
-          if (rx_flush) flushes++;
-        end
-      end
-    join
+    pulse_rx_reset(400, flushes);
     if (flushes != 1) fail($sformatf("%0d rx flush pulses after an rx reset, expected 1", flushes));
     wait_rx_sent();
     if (!XGMII) want_rx_align++;
@@ -1842,20 +1848,7 @@ module mac_bench #(
       return;
     end
     repeat (delay) @(posedge clk);
-    flushes = 0;
-    fork
-      begin
-        rx_rst_n <= 1'b0;
-        repeat (4) @(posedge rx_clk);
-        rx_rst_n <= 1'b1;
-      end
-      begin
-        repeat (400) begin
-          @(posedge clk);
-          if (rx_flush) flushes++;
-        end
-      end
-    join
+    pulse_rx_reset(400, flushes);
     wait_rx_sent();
     repeat (60) @(posedge clk);
     where = $sformatf("rx reset %0d cycles after a sof, %s", delay, at_end ? "end" : "start");
