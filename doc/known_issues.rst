@@ -320,9 +320,11 @@ Per-stream filtering and policing
   it and are listed.
 * Under Verilator, ``tb_psfp`` seed 1 fails the stream gate assertion
   ``EntryTakenOnlyWhenDue`` at 206,023 ns while all 32 gates change in one
-  cycle, with random or zero start values. The simulator passes, and the
-  disagreement has not been explained, so the bench is left out of
-  coverage.
+  cycle, with random or zero start values. Verilator 5.052 keeps one
+  ``$past`` sample per module for a concurrent assertion inside a generate
+  loop, assigned from the first iteration only, so the assertion of every
+  stream gate compares its entry with gate 0's. The simulator passes, and
+  the bench is left out of coverage.
 * ``tb_top_psfp_change`` checks two stream gates with a 12 ns tolerance at
   entry edges, and ``tb_top_psfp_window`` and ``tb_top_psfp_change`` use
   20 us entries, below the 23 us shortest interval. No top-level test checks

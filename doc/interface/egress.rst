@@ -56,7 +56,9 @@ the sections below, the egress unit has these ports for the gates.
        are measured from ``gate_status_i`` instead: no hold limit, and per
        class the longer of its last two whole windows, or the one still
        open when that is longer, each from its first to its last open cycle
-       on the master time. Windows that a step crosses are not counted, and a
+       on the master time (the time must advance less than 16 ns a cycle).
+       Windows that a step crosses (a step epoch change in any open cycle of
+       the window, the first and the last included) are not counted, and a
        class with fewer than two whole windows seen drops no copy for its
        window. Every line port then counts as a port whose gates are
        enabled for the latest start

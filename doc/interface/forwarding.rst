@@ -307,8 +307,8 @@ When maintenance and lookups meet on one entry:
 * A learning request takes effect in the same way, at some time after it was
   received that depends on the header traffic.
 * A software insert of a key that is present replaces the entry, static or
-  learned. Learning never changes a static entry, so software can pin an
-  address to a port against learning.
+  learned, and answers ``TBL_OK``. Learning never changes a static entry, so
+  software can pin an address to a port against learning.
 * An insert, delete or learning request in the same set as a running command
   is applied in the order in which they were taken, so the last one wins.
 

@@ -183,10 +183,9 @@ Receive errors
 ~~~~~~~~~~~~~~
 
 Each frame advances exactly one of the first six counters below, in the
-order of the table. Frames that passed the 65-byte mark before the error was
-known are already in the lane, and they end with ``eop_error`` set. Shorter
-ones are never written. A lane overflow is counted as well as the frame's
-own class.
+order of the table. Errored frames whose first word was written before
+their end was seen end with ``eop_error``, and the others are never
+written. A lane overflow is counted as well as the frame's own class.
 
 .. list-table:: Receive classes
    :header-rows: 1
@@ -200,7 +199,8 @@ own class.
    * - ``rx_er`` during the frame (GMII), an error or other control
        character before the terminate (XGMII)
      - ``RX_SYMBOL_ERRORS``
-     - with ``eop_error`` if over 64 bytes
+     - with ``eop_error`` if over 64 bytes (GMII), or from 72 bytes after a
+       start on lane 0 and 73 after a start on lane 4 (XGMII)
    * - under 64 bytes with FCS
      - ``RX_RUNTS``
      - no
@@ -209,7 +209,8 @@ own class.
      - cut at the limit, with ``eop_error``
    * - FCS wrong
      - ``RX_FCS_ERRORS``
-     - with ``eop_error`` if over 64 bytes
+     - with ``eop_error`` if over 64 bytes (GMII), or from 72 bytes after a
+       start on lane 0 and 73 after a start on lane 4 (XGMII)
    * - none of the above
      - ``RX_FRAMES`` and ``RX_OCTETS``
      - yes, unless it is a PAUSE frame
@@ -225,11 +226,13 @@ bytes (see below).
 
 Outside frames, a GMII false carrier (``rx_er`` high with 0x0E while
 ``rx_dv`` is low) and an XGMII column with an unknown control character
-advance ``RX_SYMBOL_ERRORS``. A GMII carrier whose preamble holds a byte other
-than 0x55 before the SFD, a GMII carrier that ends before or right after the
-SFD, an XGMII start with a wrong preamble or SFD, and an XGMII start on a lane
-other than 0 or 4 advance ``RX_ALIGNMENT_ERRORS``. Their bytes are ignored up
-to the next start. When the byte in the place of the SFD follows at least one
+advance ``RX_SYMBOL_ERRORS``, once per byte time (GMII) or column (XGMII).
+A GMII carrier whose preamble holds a byte other than 0x55 before the SFD,
+a GMII carrier that ends before or right after the SFD, an XGMII start with
+a wrong preamble or SFD, and an XGMII start on a lane other than 0 or 4
+advance ``RX_ALIGNMENT_ERRORS``. Their bytes are ignored up
+to the next start. On GMII the first byte other than 0x55 takes the place
+of the SFD. When the byte in the place of the SFD follows at least one
 0x55 byte (GMII) or a correct preamble (XGMII) and is neither the SFD nor a
 MAC merge delimiter, ``RX_MM_SMD_ERRORS`` advances as well.
 
@@ -742,8 +745,8 @@ the two thresholds. The port becomes congested when ``buffer_use_i`` reaches
 ``XON_THRESHOLD``. The level is synchronized to the tx clock.
 
 - On becoming congested the MAC sends XOFF with ``PAUSE_QUANTA``.
-- While congested it sends XOFF again each time half of ``PAUSE_QUANTA`` has
-  run since the last XOFF started.
+- While congested it sends XOFF again each time half of ``PAUSE_QUANTA``,
+  rounded down, has run since the last XOFF started.
 - On leaving congestion it sends XON (quanta 0).
 
 A PAUSE frame goes out at the next frame boundary, ahead of queued copies. It

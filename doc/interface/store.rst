@@ -159,10 +159,10 @@ Sizing
 ^^^^^^
 
 At full line rate on every port the write slots are busy 46% of the time
-with 64-byte frames, 88% with 65-byte frames (two cells each) and 61% with
-1,518-byte frames. With 64-byte frames a 10 Gb/s lane and its port hold at
-least 37 words between them (8 staged, 21 in the core-side RAM of the
-receive crossing and 8 in its crossing FIFOs), which is 169 cycles (42
+with 64-byte frames, 88% with frames of 65 stored bytes (two cells each) and
+61% with 1,518-byte frames. With 64-byte frames a 10 Gb/s lane and its port
+hold at least 37 words between them (8 staged, 21 in the core-side RAM of
+the receive crossing and 8 in its crossing FIFOs), which is 169 cycles (42
 slots) of the lane. A 1 Gb/s lane holds 33 words (4 in the crossing FIFOs),
 which last about ten times longer. A preemptable lane is served, round
 robin, in the slots that the express lanes leave.
@@ -179,17 +179,17 @@ of the slots that follow. With the slot in progress, the 7 other 1 Gb/s
 express lanes and its own slot, a 1 Gb/s express lane waits at most 20
 slots (222 ns).
 
-A frame of two cells (65 to 128 bytes) completes both cells within a few
-ns, and its last cell asks again only after the slot of its first. When
+A frame of two cells (65 to 128 stored bytes) completes both cells within a
+few ns, and its last cell asks again only after the slot of its first. When
 the other express lanes of its speed end two-cell frames at the same time,
 the last cell waits for the second cell of each of them as well. Counted
 from the frame's last byte, a 10 Gb/s express lane then waits at most 5
 slots (55.6 ns), and a 1 Gb/s express lane 34 slots (378 ns): the slot in
-progress, two cells of each of the 7 other 1 Gb/s express lanes, its own
-two and 2 slots of the 10 Gb/s express lanes, 19 slots on the 56.5% of the
-slots that the 10 Gb/s express lanes leave. The tests below show no loss at full line rate on every port with
-64-byte, 65-byte and 1,518-byte frames, with each frame on a randomly chosen
-lane of its port.
+progress, two cells of each of the 7 other 1 Gb/s express lanes, its own two
+and 2 slots of the 10 Gb/s express lanes, 19 slots on the 56.5% of the slots
+that the 10 Gb/s express lanes leave. The tests below show no loss at full
+line rate on every port with 64-byte, 65-byte and 1,518-byte frames, with
+each frame on a randomly chosen lane of its port.
 
 Decisions
 ---------
@@ -270,13 +270,14 @@ Commit decides every copy of a frame at once, in one cycle:
 3. The remaining copies take entries from the entry pool, in port order,
    while the pool has room. The others are refused.
 
-A refused copy is removed from the copy mask at no cycle cost and counted
-in the frame's ingress event and in the port's refused counter. Its reserve
-cells at that port are returned. A frame whose copies are all refused is
-dropped as congestion. The entries committed never exceed ENTRY_POOL plus
-the reserves, so the egress side never runs out of entries when ENTRY_POOL +
-(N_LINE_PORTS + 1) x (sum of ENTRY_RESERVE over the scheduled classes) <=
-N_QENTRIES. The default pool is N_QENTRIES with no reserves.
+A refused copy is removed from the copy mask at no cycle cost and counted in
+the frame's ingress event and in the refused counter of its ingress port.
+Its reserve cells at port p are returned. A frame whose copies are all
+refused is dropped as congestion. The entries committed never exceed
+ENTRY_POOL plus the reserves, so the egress side never runs out of entries
+when ENTRY_POOL + (N_LINE_PORTS + 1) x (sum of ENTRY_RESERVE over the
+scheduled classes) <= N_QENTRIES. The default pool is N_QENTRIES with no
+reserves.
 
 Every charge of a copy (its entry, its reserve cells at its port and its
 cells in the queue count) is returned by its release. The pool cells of a
@@ -1040,8 +1041,8 @@ of any value clears a counter.
      - 0
      - per port p (0 to N_LINE_PORTS, the host last): r = 0 receive error,
        1 port reset, 2 no destination, 3 filter, 4 congestion (frames),
-       5 refused copies. Policing and replication drops are not counted
-       here
+       5 refused copies, counted at the frame's ingress port. Policing and
+       replication drops are not counted here
    * - 0x400 + 4(8p+c)
      - ``QUEUE_USE[p][c]``
      - RO

@@ -107,7 +107,9 @@ to ``COMMAND`` and applied later, at a scheduled time:
 * From the command until the step edge ``STATUS.PENDING`` is set.
   ``bcast_o.step_pending`` rises within twelve cycles of the command and
   stays high until the step edge.
-  ``STEP_AT_NS`` and ``STEP_AT_SEC_LO`` show ``step_at``.
+  ``STEP_AT_NS`` and ``STEP_AT_SEC_LO`` show ``step_at`` to reads taken
+  from 6 cycles after a step command or 12 cycles after a set command.
+  Earlier reads show the previous command's ``step_at``.
 * A command written while a step is pending is refused, and so is
   ``COMMAND`` = 2 with ``STEP_NS`` at or above 10^9, and any value other than
   1 and 2. A refused command answers with ``error`` and sets
