@@ -143,6 +143,7 @@ module mtn_gate_timeline #(
   item_t      [LOOKAHEAD-1:0] items_q;
   logic       [  COUNT_W-1:0] count_q;
   logic       [  COUNT_W-1:0] passed_q;  // items already reached by the advanced time
+  logic       [LOOKAHEAD-1:0] carry_q;  // hold levels of passed items that the refill has not reached
   item_t                      head_q;
   logic                       head_valid_q;
   gate_time_t                 head_start_q;  // start of the head's cycle
@@ -191,6 +192,7 @@ module mtn_gate_timeline #(
   logic               accept_now;
   logic               keep_first;
   logic [COUNT_W-1:0] inflight;
+  logic [LOOKAHEAD-1:0] before_change;
 
   assign pop = enable_i && !freeze_q && (count_q != '0) && time_ge(clock_i.pred, items_q[0].start);
 
@@ -206,7 +208,10 @@ module mtn_gate_timeline #(
   // A change accepted while a list runs keeps the next item if it is still
   // before the change time. The cycle in progress is only cut at the change
   // time, and the cycles that start later may be extended to it.
-  assign keep_first = head_valid_q && (count_q != '0) && !time_ge(items_q[0].start, change_time_i);
+  for (genvar i = 0; i < LOOKAHEAD; i++) begin : g_before_change
+    assign before_change[i] = !time_ge(items_q[i].start, change_time_i);
+  end
+  assign keep_first = head_valid_q && (count_q != '0) && before_change[0];
 
   // WALKER
   logic       [LENGTH_W-1:0] walk_length;
@@ -264,6 +269,8 @@ module mtn_gate_timeline #(
   item_t [LOOKAHEAD-1:0] items_d;
   logic  [  COUNT_W-1:0] count_d;
   logic  [  COUNT_W-1:0] passed_d;
+  logic  [  COUNT_W-1:0] hold_passed_d;
+  logic  [LOOKAHEAD-1:0] carry_d;
   item_t                 head_d;
   logic                  head_valid_d;
   logic                  advance_step;
@@ -276,16 +283,19 @@ module mtn_gate_timeline #(
     items_d = items_q;
     count_d = count_q;
     passed_d = passed_q;
+    carry_d = carry_q;
     head_d = head_q;
     head_valid_d = head_valid_q;
 
     if (!enable_i) begin
       count_d = '0;
       passed_d = '0;
+      carry_d = '0;
       head_valid_d = 1'b0;
     end else if (step_load) begin
       count_d = '0;
       passed_d = '0;
+      carry_d = '0;
       head_valid_d = 1'b1;
       head_d = '0;
       head_d.start = step_cycle_start_i;
@@ -295,8 +305,16 @@ module mtn_gate_timeline #(
       head_d.index = step_index_i;
       head_d.slot = step_slot_i;
     end else if (accept_now) begin
+      // The walk refills the items behind the first one, so the levels of
+      // those already passed are carried until it has passed them again.
+      // Items at or after the change time are walked anew and not carried.
       count_d  = keep_first ? COUNT_W'(1) : '0;
       passed_d = (keep_first && (passed_q != '0)) ? COUNT_W'(1) : '0;
+      for (int unsigned i = 1; i < LOOKAHEAD; i++) begin
+        carry_d[i] = keep_first && before_change[i] &&
+            (carry_q[i] || ((i < 32'(passed_q)) && items_q[i].level));
+      end
+      carry_d[0] = 1'b0;
     end else begin
       if (advance_step) passed_d = passed_q + 1'b1;
       if (pop_two) begin
@@ -305,18 +323,27 @@ module mtn_gate_timeline #(
         for (int unsigned i = 0; i + 2 < LOOKAHEAD; i++) items_d[i] = items_q[i+2];
         count_d  = count_q - COUNT_W'(2);
         passed_d = (passed_d > COUNT_W'(2)) ? passed_d - COUNT_W'(2) : '0;
+        carry_d  = carry_q >> 2;
       end else if (pop) begin
         head_d = items_q[0];
         head_valid_d = 1'b1;
         for (int unsigned i = 0; i + 1 < LOOKAHEAD; i++) items_d[i] = items_q[i+1];
         count_d = count_q - 1'b1;
         if (passed_d != '0) passed_d = passed_d - 1'b1;
+        carry_d = carry_q >> 1;
       end
       if (push) begin
         items_d[PLACE_W'(count_d)] = pushed;
         count_d = count_d + 1'b1;
       end
+      for (int unsigned i = 0; i < LOOKAHEAD; i++) begin
+        if (i < 32'(passed_d)) carry_d[i] = 1'b0;
+      end
     end
+
+    // In the cycle of an acceptance hold still looks at the items passed
+    // before it, and from the next cycle at the carried levels.
+    hold_passed_d = accept_now ? passed_q : passed_d;
   end
 
   // QUEUE AND HEAD REGISTERS
@@ -325,6 +352,7 @@ module mtn_gate_timeline #(
       items_q       <= '0;
       count_q       <= '0;
       passed_q      <= '0;
+      carry_q       <= '0;
       head_q        <= '0;
       head_valid_q  <= 1'b0;
       head_start_q  <= '0;
@@ -335,6 +363,7 @@ module mtn_gate_timeline #(
       items_q      <= items_d;
       count_q      <= count_d;
       passed_q     <= passed_d;
+      carry_q      <= HOLD_OPS ? carry_d : '0;
       head_q       <= head_d;
       head_valid_q <= head_valid_d;
       freeze_q     <= step_load;
@@ -496,12 +525,16 @@ module mtn_gate_timeline #(
     logic ahead_level;
     open_next = !enable_i ? '1 : head_valid_d ? head_d.gates : admin_gates_i;
     // Hold covers every entry that starts before the advanced time, so a
-    // short hold entry is not skipped.
+    // short hold entry is not skipped. The carried levels are read from the
+    // register to keep them off the queue's timing path. A level leaves the
+    // carry one cycle late, when its item is already passed again or is the
+    // head, so the lag does not show.
     ahead_level = 1'b0;
     for (int unsigned i = 0; i < LOOKAHEAD; i++) begin
-      if (i < 32'(passed_d)) ahead_level |= items_d[i].level;
+      if (i < 32'(hold_passed_d)) ahead_level |= items_d[i].level;
     end
-    hold_next = enable_i && ((head_valid_d && head_d.level) || ahead_level);
+    hold_next = enable_i &&
+        ((head_valid_d && head_d.level) || ahead_level || ((carry_q != '0) && !step_load));
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -529,10 +562,20 @@ module mtn_gate_timeline #(
   // CHECKS
   `MTN_ASSERT(QueueBounded, 32'(count_q) <= LOOKAHEAD, clk_i, rst_ni)
   `MTN_ASSERT(PassedBounded, passed_q <= count_q, clk_i, rst_ni)
+
+  // carried levels
+  `MTN_ASSERT_NEVER(CarryBelowPassed,
+                    (carry_q & ((LOOKAHEAD'(1) << passed_q) - 1'b1)) != '0, clk_i, rst_ni)
+  `MTN_ASSERT(HoldKeptOverAccept,
+              accept_now && hold_next &&
+                  ((~before_change & ((LOOKAHEAD'(1) << passed_q) - 1'b1)) == '0) |=>
+                  hold_next || pop || step_load || !enable_i,
+              clk_i, rst_ni)
   `MTN_ASSERT_NEVER(PushWhenFull, push && !pop && (32'(count_q) == LOOKAHEAD), clk_i, rst_ni)
   `MTN_ASSERT_KNOWN(OpenKnown, open_o, clk_i, rst_ni)
   `MTN_COVER(PopAndPush, pop && push, clk_i, rst_ni)
   `MTN_COVER(PopTwo, pop_two, clk_i, rst_ni)
   `MTN_COVER(AcceptKeepsFirst, accept_now && keep_first, clk_i, rst_ni)
+  `MTN_COVER(AcceptCarriesHold, accept_now && (carry_d != '0), clk_i, rst_ni)
 
 endmodule
