@@ -36,7 +36,7 @@ module mtn_gate_list #(
     input  logic                     [ N_GATES-1:0]               admin_close_i,  // open until admin_left_i
     input  logic                     [REMAIN_W-1:0]               admin_left_i,
     input  logic                                                  change_i,
-    output logic                                                  change_error_o,
+    output logic                     [         1:0]               change_errors_o,
     output logic                                                  pending_o,
     output mtn_gate_pkg::gate_time_t                              change_time_o,
     output logic                                                  changed_o,
@@ -272,7 +272,7 @@ module mtn_gate_list #(
       .admin_extension_i (admin_extension_i),
       .admin_length_i    (admin_length_i),
       .change_i          (change_i),
-      .change_error_o    (change_error_o),
+      .change_errors_o   (change_errors_o),
       .pend_slot_i       (pend_slot),
       .switched_i        (switched),
       .step_busy_i       (step_busy),

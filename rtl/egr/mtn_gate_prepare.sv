@@ -34,7 +34,7 @@ module mtn_gate_prepare #(
     input  logic                     [          31:0] admin_extension_i,
     input  logic                     [  LENGTH_W-1:0] admin_length_i,
     input  logic                                      change_i,
-    output logic                                      change_error_o,
+    output logic                     [           1:0] change_errors_o,  // errors counted this cycle
     input  logic                                      pend_slot_i,
     input  logic                                      switched_i,
     input  logic                                      step_busy_i,
@@ -136,6 +136,8 @@ module mtn_gate_prepare #(
   gate_time_t                prep_span_q;  // from the base to the change floor
   logic                      change_ok;
   logic                      prep_abort;
+  logic                      prep_error_q;  // the change in preparation failed or was cancelled
+  logic                      refused_q;  // a request not taken
 
   assign change_ok = enable_i && init_done_i && !pending_q && (prep_q == PREP_IDLE) &&
       !step_busy && !modulo_busy && !time_bcast_i.step_pending && (admin_length_i != '0) &&
@@ -205,10 +207,12 @@ module mtn_gate_prepare #(
       accept_time_q  <= '0;
       first_gates_q  <= '0;
       accept_q       <= 1'b0;
-      change_error_o <= 1'b0;
+      prep_error_q   <= 1'b0;
+      refused_q      <= 1'b0;
     end else begin
       accept_q       <= 1'b0;
-      change_error_o <= 1'b0;
+      prep_error_q   <= 1'b0;
+      refused_q      <= change_i && !change_ok;
       prep_count_q   <= prep_count_q + 1'b1;
 
       // pass
@@ -263,8 +267,6 @@ module mtn_gate_prepare #(
             pass_seen_q <= 1'b0;
             pass_level_q <= 1'b0;
             prep_count_q <= 9'd1;
-          end else if (change_i) begin
-            change_error_o <= 1'b1;
           end
         end
         PREP_FACTOR: begin
@@ -310,8 +312,8 @@ module mtn_gate_prepare #(
           if (32'(prep_count_q) == ACCEPT_CYCLES - 2) begin
             prep_q <= PREP_IDLE;
             if (pass_error_q) begin
-              pending_q      <= 1'b0;
-              change_error_o <= 1'b1;
+              pending_q    <= 1'b0;
+              prep_error_q <= 1'b1;
             end else begin
               slot_q[pend_slot].origin <= change_time_q;
               known_q <= 1'b1;
@@ -328,7 +330,7 @@ module mtn_gate_prepare #(
         pass_data_q    <= 1'b0;
         pending_q      <= 1'b0;
         known_q        <= 1'b0;
-        change_error_o <= enable_i;
+        prep_error_q   <= enable_i;
       end
       if (!enable_i) begin
         pending_q <= 1'b0;
@@ -344,6 +346,9 @@ module mtn_gate_prepare #(
     end
   end
 
+  // A refused request can meet the preparation's own error in one cycle,
+  // so both are counted.
+  assign change_errors_o    = 2'(prep_error_q) + 2'(refused_q);
   assign change_ok_o        = change_ok;
   assign prep_idle_o        = (prep_q == PREP_IDLE);
   assign prep_divide_o      = (prep_q == PREP_DIVIDE);
@@ -370,6 +375,8 @@ module mtn_gate_prepare #(
   if ($bits(slot_t) != SLOT_BITS) begin : g_slot_check
     $error("slot width");
   end
+  `MTN_ASSERT(RequestTakenOrCounted, change_i |=> (prep_q != PREP_IDLE) || (change_errors_o != '0),
+              clk_i, rst_ni)
   `MTN_ASSERT(
       PrepInTime,
       (prep_q != PREP_IDLE && 32'(prep_count_q) == ACCEPT_CYCLES - 2) |-> (prep_q == PREP_WAIT && !pass_active_q && !pass_data_q),

@@ -95,7 +95,7 @@ module mtn_gates #(
   logic       [N_LINE_PORTS-1:0]                  bumping;
 
   // ENGINE OUTPUTS
-  logic       [N_LINE_PORTS-1:0]                  change_error;
+  logic       [N_LINE_PORTS-1:0][            1:0] change_errors;
   logic       [N_LINE_PORTS-1:0]                  pending;
   gate_time_t [N_LINE_PORTS-1:0]                  change_time;
   logic       [N_LINE_PORTS-1:0]                  changed;
@@ -177,7 +177,7 @@ module mtn_gates #(
         .admin_close_i    (closing_q[p]),
         .admin_left_i     (REMAIN_W'(close_left_q[p][LEFT_FP_W-1:8])),
         .change_i         (change[p]),
-        .change_error_o   (change_error[p]),
+        .change_errors_o  (change_errors[p]),
         .pending_o        (pending[p]),
         .change_time_o    (change_time[p]),
         .changed_o        (changed[p]),
@@ -334,8 +334,10 @@ module mtn_gates #(
     end else begin
       change <= '0;
       for (int unsigned p = 0; p < N_LINE_PORTS; p++) begin
-        if (change_error[p] && (change_errors_q[p] != '1)) begin
-          change_errors_q[p] <= change_errors_q[p] + 1'b1;
+        if (change_errors_q[p] > '1 - 32'(change_errors[p])) begin
+          change_errors_q[p] <= '1;
+        end else begin
+          change_errors_q[p] <= change_errors_q[p] + 32'(change_errors[p]);
         end
       end
       for (int unsigned p = 0; p < N_LINE_PORTS; p++) begin
