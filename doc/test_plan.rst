@@ -454,6 +454,14 @@ own, each with a model written from the standard and the specification.
        time in the past, while long frames of the classes open in the old
        list's last entry are queued. Half keep a class open across Tc and
        half close it, between steps forward and back. Review finding CR-4.
+   * - ``tb_sched_hold_accept``
+     - The running list written again on its own origin, with the request
+       timed so that the acceptance comes 60 to 200 ns after a hold rise
+       while the hold entry is four entries ahead, four times on each port
+       type, under preemptable and express traffic. ``hold`` is checked in
+       every cycle against the model and must not fall at the acceptance.
+       A second request during each port's first preparation must be
+       counted in ``CONFIG_CHANGE_ERROR`` within two cycles.
    * - ``tb_frer``, ``tb_frer_bridge``, ``tb_frer_full``
      - The replication unit against a model of 802.1CB recovery: random
        loss, duplication and reordering within and beyond the history, rogue

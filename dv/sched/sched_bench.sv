@@ -23,6 +23,7 @@ module sched_bench #(
   localparam int unsigned SCENARIO_CHANGE = 7;
   localparam int unsigned SCENARIO_CLOSING = 8;
   localparam int unsigned SCENARIO_HELD_DROP = 9;
+  localparam int unsigned SCENARIO_HOLD_ACCEPT = 10;
   localparam int unsigned N_LANES = 2 * N_LINE + 1;
   localparam int unsigned N_QENTRIES = 1024;
   localparam int unsigned N_CELLS = 4096;
@@ -1409,6 +1410,7 @@ module sched_bench #(
       SCENARIO_CHANGE: change_run();
       SCENARIO_CLOSING: closing_run();
       SCENARIO_HELD_DROP: held_drop_run();
+      SCENARIO_HOLD_ACCEPT: hold_accept_run();
       default: fail("unknown scenario");
     endcase
 

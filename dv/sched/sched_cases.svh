@@ -546,6 +546,93 @@
     drain_open(1_000_000);
   endtask
 
+  // HOLD ACCEPT RUN
+  // The running list is requested again on its own origin, timed so that
+  // the acceptance comes 60 to 200 ns after hold has risen for a hold entry
+  // that is still four entries past the next one. Preemptable and express
+  // traffic run throughout, and the hold checks above judge every cycle.
+  // The first request of each port is followed by a second one while it is
+  // prepared, which must be refused and counted.
+  localparam longint ACCEPT_AFTER_REQUEST_NS = 833;  // 300 cycles
+
+  function automatic gate_config_t hold_accept_list(int unsigned p);
+    gate_config_t list;
+    longint held;
+    held = (p < N_GMII) ? 4_000 : 1_500;
+    list = empty_list(0);
+    add_entry(list, 8'hff, (p < N_GMII) ? 9_000 : 5_000);
+    for (int i = 0; i < 4; i++) add_entry(list, 8'hff, 40);
+    add_entry(list, 8'hff, held, GATE_OP_HOLD);
+    add_entry(list, 8'hff, held, GATE_OP_RELEASE);
+    close_cycle(list);
+    return list;
+  endfunction
+
+  task automatic hold_accept_run();
+    for (int p = 0; p < N_LINE; p++) begin
+      gate_config_t list;
+      set_lanes(p, 8'h0f);
+      preempt_active[p] = 1'b1;
+      frag_k[p] = $urandom_range(0, 3);
+      traffic[p] = 8'hff;
+      set_hold_advance(p, 400);
+      list = hold_accept_list(p);
+      list.base = master_ns + 10_000;
+      program_list(p, list, 1'b1);
+    end
+    source_on = 1'b1;
+    wait_changes();
+    for (int round = 0; round < 4 * N_LINE; round++) begin
+      int unsigned p;
+      gate_config_t list;
+      longint origin;
+      longint rise;
+      longint accept_at;
+      longint taken;
+      p = round % N_LINE;
+      list = hold_accept_list(p);
+      origin = gates[p].oper.base;
+      list.base = origin;
+      program_list(p, list, 1'b0);
+
+      // first hold rise that leaves room for the request
+      rise = origin + longint'(list.entries[0].interval) + 160 - hold_advance[p];
+      rise += ((master_ns + 2_000 - rise) / list.cycle + 1) * list.cycle;
+      accept_at = rise + 70 + 40 * longint'(round / N_LINE);
+      wait_until(accept_at - ACCEPT_AFTER_REQUEST_NS - 4);
+      gate_write(p, 8'h24, 32'h1, taken);
+      gates[p].admin = list;
+      cache_dirty[p] = 1'b1;
+      if (gates[p].request_change(taken)) begin
+        last_request_cycle[p] = cycle;
+      end else begin
+        fail($sformatf("port %0d: change at %0d refused", p, taken));
+      end
+      accept_at = taken + ACCEPT_AFTER_REQUEST_NS;
+      if (accept_at < rise + 60 || accept_at > rise + 200)
+        fail($sformatf("port %0d: acceptance at %0d, %0d ns after the hold rise", p, accept_at,
+                       accept_at - rise));
+      $display("%s: port %0d change requested at %0d, accepted %0d ns after the hold rise", NAME,
+               p, taken, accept_at - rise);
+
+      // a second request while the first is prepared is refused and counted
+      if (round < N_LINE) begin
+        logic [31:0] value;
+        repeat (100 + 40 * round) @(posedge clk);
+        gate_write(p, 8'h24, 32'h1, taken);
+        if (gates[p].request_change(taken)) fail($sformatf("port %0d: second change taken", p));
+        repeat (2) @(posedge clk);
+        gate_read(p, 8'h38, value);
+        if (value != gates[p].errors)
+          fail($sformatf("port %0d: CONFIG_CHANGE_ERROR %0d during a preparation, model %0d", p,
+                         value, gates[p].errors));
+      end
+      while (gates[p].pending) @(posedge clk);
+      wait_ns(2_000);
+    end
+    drain_open(1_000_000);
+  endtask
+
   // A copy that comes back late again and again waits for a window it
   // cannot use. Forced returns and returns near a step or a change request
   // do not count, and only the windows run, with light express load, is

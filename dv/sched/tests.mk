@@ -19,3 +19,5 @@ SEEDS_tb_sched_closing := 1 2 3
 DUT_tb_sched_closing := mtn_egress
 SEEDS_tb_sched_held_drop := 1
 DUT_tb_sched_held_drop := mtn_egress
+SEEDS_tb_sched_hold_accept := 1 2
+DUT_tb_sched_hold_accept := mtn_egress

@@ -1,0 +1,9 @@
+// Scheduler testbench top: hold through the acceptance of a change that keeps the list, and a request during a preparation.
+module tb_sched_hold_accept;
+  sched_bench #(
+      .NAME    ("tb_sched_hold_accept"),
+      .SCENARIO(10),
+      .N_LINE  (2),
+      .N_GMII  (1)
+  ) bench ();
+endmodule
