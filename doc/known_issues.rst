@@ -279,9 +279,13 @@ Gates and scheduler
   rule on stale hold-free windows, so a head copy is neither sent nor
   dropped until the next change (RR-13). A smaller one has the same fault
   the other way.
-* A change accepted while the advanced hold depends on entries beyond the
-  first in the lookahead drops ``hold`` for up to 8 cycles, until the
-  lookahead refills (``tb_sched`` seed 14 on an earlier bench, not traced).
+* Until a change is accepted, the lookahead that drives ``hold`` follows
+  the old list's regular cycles. A ``HOLD_ADVANCE`` that reaches from the
+  acceptance to Tc less the old cycle time extension (about 3,250 ns less
+  the extension when Tc is at its earliest) lets ``hold`` follow old
+  entries that the change removes, and after the acceptance the levels of
+  such entries before Tc stay in ``hold`` until the lookahead has been
+  walked again past them. No test covers this.
 * After a time step of about 1.7 x 10^9 s, a change requested right away
   gave a ``remain`` of 1,068,434 ns where the close was 20,593 ns ahead, the
   unsafe direction (``tb_sched`` seed 8, a seed outside CI, not traced).

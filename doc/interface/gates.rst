@@ -269,7 +269,9 @@ entry lengths, then walks the copy backward to build its run table (see run
 tables). It accepts the change exactly 300 cycles after t0. If the
 list breaks the 32 ns rule, it counts the error then and clears
 ``CONFIG_PENDING``. A time step that becomes pending during these 300 cycles
-cancels the change and counts an error.
+cancels the change and counts an error. A request refused in the cycle in
+which the engine counts such an error is counted too, so the count then
+rises by two.
 
 The old list runs until Tc. Let A = t0 + 1,000 ns (the acceptance time,
 shortly after the engine has taken the change), and let C and E be the old
@@ -641,9 +643,10 @@ acceptance time (1,000 ns) are ``MARGIN_NS`` and ``ACCEPT_NS`` of
    * - ``change_i``
      - in
      - one-cycle pulse, ConfigChange
-   * - ``change_error_o``
+   * - ``change_errors_o``
      - out
-     - one-cycle pulse when a change is refused or its list is invalid
+     - errors counted in this cycle, 0 to 2: a refused request, and the
+       change in preparation refused for its list or cancelled
    * - ``pending_o``
      - out
      - level, ConfigPending
