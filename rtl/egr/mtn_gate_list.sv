@@ -124,6 +124,10 @@ module mtn_gate_list #(
   logic       [         EXTRA_W-1:0]               step_extra_q;
   logic                                            step_level_q;
   logic                                            step_taken;
+  logic                                            rise_valid;
+  gate_time_t                                      rise_start;
+  logic       [                32:0]               rise_lead;
+  logic       [$clog2(LOOKAHEAD)-1:0]              rise_place;
 
   logic                                            walk_read;
   logic                                            walk_slot;
@@ -183,6 +187,10 @@ module mtn_gate_list #(
       .step_gates_i      (step_gates_q),
       .step_extra_i      (step_extra_q),
       .step_level_i      (step_level_q),
+      .step_rise_valid_i (rise_valid),
+      .step_rise_start_i (rise_start),
+      .step_rise_lead_i  (rise_lead),
+      .step_rise_place_i (rise_place),
       .step_taken_o      (step_taken),
       .read_valid_o      (walk_read),
       .read_slot_o       (walk_slot),
@@ -482,9 +490,10 @@ module mtn_gate_list #(
   gate_time_t         step_span;
 
   mtn_gate_step #(
-      .N_GATES(N_GATES),
-      .EXTRA_W(EXTRA_W),
-      .DEPTH  (DEPTH)
+      .N_GATES  (N_GATES),
+      .EXTRA_W  (EXTRA_W),
+      .DEPTH    (DEPTH),
+      .LOOKAHEAD(LOOKAHEAD)
   ) u_step (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
@@ -522,7 +531,11 @@ module mtn_gate_list #(
       .step_index_o      (step_low_q),
       .step_gates_o      (step_gates_q),
       .step_extra_o      (step_extra_q),
-      .step_level_o      (step_level_q)
+      .step_level_o      (step_level_q),
+      .rise_valid_o      (rise_valid),
+      .rise_start_o      (rise_start),
+      .rise_lead_o       (rise_lead),
+      .rise_place_o      (rise_place)
   );
 
   // MODULO REQUESTS

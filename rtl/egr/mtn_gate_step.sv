@@ -6,8 +6,10 @@ module mtn_gate_step #(
     parameter  int unsigned N_GATES  = 8,
     parameter  int unsigned EXTRA_W  = 2,
     parameter  int unsigned DEPTH    = 256,
+    parameter  int unsigned LOOKAHEAD = 8,
     localparam int unsigned INDEX_W  = $clog2(DEPTH),
-    localparam int unsigned LENGTH_W = $clog2(DEPTH + 1)
+    localparam int unsigned LENGTH_W = $clog2(DEPTH + 1),
+    localparam int unsigned PLACE_W  = $clog2(LOOKAHEAD)
 ) (
     input  logic                                                clk_i,
     // The assertion macros sample the reset in their disable condition.
@@ -55,7 +57,12 @@ module mtn_gate_step #(
     output logic                     [   INDEX_W-1:0]           step_index_o,
     output logic                     [   N_GATES-1:0]           step_gates_o,
     output logic                     [   EXTRA_W-1:0]           step_extra_o,
-    output logic                                                step_level_o
+    output logic                                                step_level_o,
+    // first entry after the one at the point that sets the hold level
+    output logic                                                rise_valid_o,
+    output mtn_gate_pkg::gate_time_t                            rise_start_o,
+    output logic                     [        32:0]             rise_lead_o,  // ns after the point
+    output logic                     [   PLACE_W-1:0]           rise_place_o  // after the step
 );
 
   import mtn_gate_pkg::*;
@@ -118,8 +125,34 @@ module mtn_gate_step #(
 
   assign step_busy_o = (step_q != STEP_IDLE);
   assign step_armed_o = (step_q == STEP_ARMED);
-  assign read_valid_o = (step_q == STEP_SEARCH && step_low_q != step_high_q) || (step_q == STEP_FETCH);
-  assign read_index_o = (step_q == STEP_FETCH) ? step_low_q :
+
+  // RISE SCAN
+  // While armed, the entries after the one at the point are read until one
+  // sets the hold level, within the lookahead and the cycle, or into the
+  // next cycle when no change can end this one. The timeline uses it until
+  // its own lookahead is walked again after the step.
+  logic                scan_active_q;
+  logic                scan_data_q;  // the entry read last cycle arrives
+  logic                scan_wrapped_q;  // reading the next cycle
+  logic [LENGTH_W-1:0] scan_index_q;
+  logic [ PLACE_W-1:0] scan_place_q;
+  logic                scan_read;
+  logic                scan_on;  // the next cycle is of the same list
+  logic [        32:0] rise_offset_q;  // from the cycle start
+  logic [ PLACE_W-1:0] rise_place_q;
+  logic [         2:0] rise_stage_q;
+  time_sum_t           rise_sum_q;
+  gate_time_t          rise_start_q;
+  logic [        32:0] rise_lead_q;
+  logic                rise_valid_q;
+
+  assign scan_read = (step_q == STEP_ARMED) && scan_active_q && !scan_data_q;
+  assign scan_on = step_new_q || !change_known_i;
+
+  // bank reads of the search and the scan
+  assign read_valid_o = (step_q == STEP_SEARCH && step_low_q != step_high_q) ||
+      (step_q == STEP_FETCH) || scan_read;
+  assign read_index_o = scan_read ? INDEX_W'(scan_index_q) : (step_q == STEP_FETCH) ? step_low_q :
       INDEX_W'((32'(step_low_q) + 32'(step_high_q) + 1) >> 1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -278,6 +311,73 @@ module mtn_gate_step #(
     end
   end
 
+  // scan and rise
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scan_active_q  <= 1'b0;
+      scan_data_q    <= 1'b0;
+      scan_wrapped_q <= 1'b0;
+      scan_index_q   <= '0;
+      scan_place_q   <= '0;
+      rise_offset_q  <= '0;
+      rise_place_q   <= '0;
+      rise_stage_q   <= '0;
+      rise_sum_q     <= '0;
+      rise_start_q   <= '0;
+      rise_lead_q    <= '0;
+      rise_valid_q   <= 1'b0;
+    end else if (!enable_i || (step_q != STEP_ARMED && step_q != STEP_LOAD)) begin
+      scan_active_q <= 1'b0;
+      scan_data_q   <= 1'b0;
+      rise_stage_q  <= '0;
+      rise_valid_q  <= 1'b0;
+    end else if (step_q == STEP_LOAD) begin
+      scan_active_q  <= (32'(step_low_q) + 1 < 32'(slot_inside_i[step_slot_q])) || scan_on;
+      scan_data_q    <= 1'b0;
+      scan_wrapped_q <= (32'(step_low_q) + 1 >= 32'(slot_inside_i[step_slot_q]));
+      scan_index_q   <= (32'(step_low_q) + 1 < 32'(slot_inside_i[step_slot_q])) ?
+          LENGTH_W'(step_low_q) + 1'b1 : '0;
+      scan_place_q   <= '0;
+      rise_stage_q   <= '0;
+      rise_valid_q   <= 1'b0;
+    end else begin
+      // scan
+      scan_data_q  <= scan_read;
+      rise_stage_q <= rise_stage_q << 1;
+      if (scan_data_q) begin
+        if (read_explicit_i ? read_level_i : slot_wrap_i[step_slot_q]) begin
+          scan_active_q <= 1'b0;
+          rise_stage_q  <= 3'b001;
+          rise_offset_q <= 33'(add_wide(ADD_W'(read_offset_i),
+                                        scan_wrapped_q ? ADD_W'(slot_cycle_i[step_slot_q]) : '0,
+                                        1'b0));
+          rise_place_q  <= scan_place_q;
+        end else if (32'(scan_place_q) + 1 >= LOOKAHEAD) begin
+          scan_active_q <= 1'b0;
+        end else if (32'(scan_index_q) + 1 < 32'(slot_inside_i[step_slot_q])) begin
+          scan_index_q <= scan_index_q + 1'b1;
+          scan_place_q <= scan_place_q + 1'b1;
+        end else if (!scan_wrapped_q && scan_on) begin
+          scan_wrapped_q <= 1'b1;
+          scan_index_q   <= '0;
+          scan_place_q   <= scan_place_q + 1'b1;
+        end else begin
+          scan_active_q <= 1'b0;
+        end
+      end
+
+      // start and lead of the rise, and whether a change cuts it off
+      if (rise_stage_q[0]) begin
+        rise_sum_q  <= time_sum(step_start_q, rise_offset_q);
+        rise_lead_q <= 33'(sub_wide(ADD_W'(rise_offset_q), ADD_W'(step_key_q)));
+      end
+      if (rise_stage_q[1]) rise_start_q <= time_carry(rise_sum_q);
+      if (rise_stage_q[2]) begin
+        rise_valid_q <= step_new_q || !change_known_i || !time_ge(rise_start_q, change_time_i);
+      end
+    end
+  end
+
   assign divide_o     = (step_q == STEP_DIVIDE);
   assign span_o       = step_span_q;
   assign step_epoch_o = step_epoch_q;
@@ -287,6 +387,10 @@ module mtn_gate_step #(
   assign step_gates_o = step_gates_q;
   assign step_extra_o = step_extra_q;
   assign step_level_o = step_level_q;
+  assign rise_valid_o = rise_valid_q;
+  assign rise_start_o = rise_start_q;
+  assign rise_lead_o  = rise_lead_q;
+  assign rise_place_o = rise_place_q;
 
   // CHECKS
   `MTN_ASSERT_NEVER(SearchPastList,

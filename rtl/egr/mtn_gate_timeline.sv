@@ -48,6 +48,10 @@ module mtn_gate_timeline #(
     input logic [N_GATES-1:0] step_gates_i,
     input logic [EXTRA_W-1:0] step_extra_i,
     input logic step_level_i,
+    input logic step_rise_valid_i,
+    input mtn_gate_pkg::gate_time_t step_rise_start_i,
+    input logic [32:0] step_rise_lead_i,  // ns from the point to the rise
+    input logic [$clog2(LOOKAHEAD)-1:0] step_rise_place_i,
     output logic step_taken_o,
     // read port of the oper banks
     output logic read_valid_o,
@@ -143,7 +147,13 @@ module mtn_gate_timeline #(
   item_t      [LOOKAHEAD-1:0] items_q;
   logic       [  COUNT_W-1:0] count_q;
   logic       [  COUNT_W-1:0] passed_q;  // items already reached by the advanced time
-  logic       [LOOKAHEAD-1:0] carry_q;  // hold levels of passed items that the refill has not reached
+  logic       [LOOKAHEAD-1:0] carry_q;  // levels of passed items the refill has not reached
+  logic                       rise_valid_q;  // a rise after a step the refill has not reached
+  gate_time_t                 rise_start_q;
+  logic       [  COUNT_W-1:0] rise_place_q;
+  logic       [          2:0] rise_age_q;  // cycles since the step load, up to 4
+  logic       [         34:0] rise_slack_q;  // lead of the rise less the advance, signed
+  logic       [          3:0] rise_near_q;  // slack at most 3, 6, 9 and 12 ns
   item_t                      head_q;
   logic                       head_valid_q;
   gate_time_t                 head_start_q;  // start of the head's cycle
@@ -271,6 +281,8 @@ module mtn_gate_timeline #(
   logic  [  COUNT_W-1:0] passed_d;
   logic  [  COUNT_W-1:0] hold_passed_d;
   logic  [LOOKAHEAD-1:0] carry_d;
+  logic                  rise_valid_d;
+  logic  [  COUNT_W-1:0] rise_place_d;
   item_t                 head_d;
   logic                  head_valid_d;
   logic                  advance_step;
@@ -284,6 +296,8 @@ module mtn_gate_timeline #(
     count_d = count_q;
     passed_d = passed_q;
     carry_d = carry_q;
+    rise_valid_d = rise_valid_q;
+    rise_place_d = rise_place_q;
     head_d = head_q;
     head_valid_d = head_valid_q;
 
@@ -291,11 +305,14 @@ module mtn_gate_timeline #(
       count_d = '0;
       passed_d = '0;
       carry_d = '0;
+      rise_valid_d = 1'b0;
       head_valid_d = 1'b0;
     end else if (step_load) begin
       count_d = '0;
       passed_d = '0;
       carry_d = '0;
+      rise_valid_d = HOLD_OPS && step_rise_valid_i;
+      rise_place_d = COUNT_W'(step_rise_place_i);
       head_valid_d = 1'b1;
       head_d = '0;
       head_d.start = step_cycle_start_i;
@@ -315,6 +332,7 @@ module mtn_gate_timeline #(
             (carry_q[i] || ((i < 32'(passed_q)) && items_q[i].level));
       end
       carry_d[0] = 1'b0;
+      rise_valid_d = rise_valid_q && keep_first && !time_ge(rise_start_q, change_time_i);
     end else begin
       if (advance_step) passed_d = passed_q + 1'b1;
       if (pop_two) begin
@@ -324,6 +342,8 @@ module mtn_gate_timeline #(
         count_d  = count_q - COUNT_W'(2);
         passed_d = (passed_d > COUNT_W'(2)) ? passed_d - COUNT_W'(2) : '0;
         carry_d  = carry_q >> 2;
+        if (rise_place_q < COUNT_W'(2)) rise_valid_d = 1'b0;
+        else rise_place_d = rise_place_q - COUNT_W'(2);
       end else if (pop) begin
         head_d = items_q[0];
         head_valid_d = 1'b1;
@@ -331,6 +351,8 @@ module mtn_gate_timeline #(
         count_d = count_q - 1'b1;
         if (passed_d != '0) passed_d = passed_d - 1'b1;
         carry_d = carry_q >> 1;
+        if (rise_place_q == '0) rise_valid_d = 1'b0;
+        else rise_place_d = rise_place_q - 1'b1;
       end
       if (push) begin
         items_d[PLACE_W'(count_d)] = pushed;
@@ -339,6 +361,7 @@ module mtn_gate_timeline #(
       for (int unsigned i = 0; i < LOOKAHEAD; i++) begin
         if (i < 32'(passed_d)) carry_d[i] = 1'b0;
       end
+      if (rise_place_d < passed_d) rise_valid_d = 1'b0;
     end
 
     // In the cycle of an acceptance hold still looks at the items passed
@@ -353,6 +376,12 @@ module mtn_gate_timeline #(
       count_q       <= '0;
       passed_q      <= '0;
       carry_q       <= '0;
+      rise_valid_q  <= 1'b0;
+      rise_start_q  <= '0;
+      rise_place_q  <= '0;
+      rise_age_q    <= '0;
+      rise_slack_q  <= '0;
+      rise_near_q   <= '0;
       head_q        <= '0;
       head_valid_q  <= 1'b0;
       head_start_q  <= '0;
@@ -364,6 +393,14 @@ module mtn_gate_timeline #(
       count_q      <= count_d;
       passed_q     <= passed_d;
       carry_q      <= HOLD_OPS ? carry_d : '0;
+      rise_valid_q <= rise_valid_d;
+      rise_place_q <= rise_place_d;
+      if (step_load) rise_start_q <= step_rise_start_i;
+      if (step_load) rise_age_q <= 3'd1;
+      else if (rise_age_q != 3'd4) rise_age_q <= rise_age_q + 1'b1;
+      rise_slack_q <= 35'(step_rise_lead_i) - 35'(hold_advance_i);
+      rise_near_q  <= {$signed(rise_slack_q) <= 35'sd12, $signed(rise_slack_q) <= 35'sd9,
+                       $signed(rise_slack_q) <= 35'sd6, $signed(rise_slack_q) <= 35'sd3};
       head_q       <= head_d;
       head_valid_q <= head_valid_d;
       freeze_q     <= step_load;
@@ -521,6 +558,22 @@ module mtn_gate_timeline #(
   logic [N_GATES-1:0] open_next;
   logic               hold_next;
 
+  // The advanced time follows a step only from the fourth cycle after the
+  // load, so until then the rise is judged by its lead from the point. Each
+  // of those cycles adds one cycle and rounds up to whole nanoseconds, so
+  // hold never rises late and at most 4 ns early.
+  logic rise_level;
+  always_comb begin
+    unique case (rise_age_q)
+      3'd1:    rise_level = rise_near_q[1];
+      3'd2:    rise_level = rise_near_q[2];
+      3'd3:    rise_level = rise_near_q[3];
+      default: rise_level = time_ge(advanced_q, rise_start_q);
+    endcase
+    rise_level = step_load ? (HOLD_OPS && step_rise_valid_i && rise_near_q[0]) :
+                             (rise_valid_q && rise_level);
+  end
+
   always_comb begin
     logic ahead_level;
     open_next = !enable_i ? '1 : head_valid_d ? head_d.gates : admin_gates_i;
@@ -533,8 +586,8 @@ module mtn_gate_timeline #(
     for (int unsigned i = 0; i < LOOKAHEAD; i++) begin
       if (i < 32'(hold_passed_d)) ahead_level |= items_d[i].level;
     end
-    hold_next = enable_i &&
-        ((head_valid_d && head_d.level) || ahead_level || ((carry_q != '0) && !step_load));
+    hold_next = enable_i && ((head_valid_d && head_d.level) || ahead_level || rise_level ||
+        ((carry_q != '0) && !step_load));
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -567,15 +620,19 @@ module mtn_gate_timeline #(
   `MTN_ASSERT_NEVER(CarryBelowPassed,
                     (carry_q & ((LOOKAHEAD'(1) << passed_q) - 1'b1)) != '0, clk_i, rst_ni)
   `MTN_ASSERT(HoldKeptOverAccept,
-              accept_now && hold_next &&
+              accept_now && hold_next && (rise_valid_d || !rise_valid_q) &&
                   ((~before_change & ((LOOKAHEAD'(1) << passed_q) - 1'b1)) == '0) |=>
                   hold_next || pop || step_load || !enable_i,
               clk_i, rst_ni)
+  `MTN_ASSERT_NEVER(RiseBelowPassed, rise_valid_q && (rise_place_q < passed_q), clk_i, rst_ni)
   `MTN_ASSERT_NEVER(PushWhenFull, push && !pop && (32'(count_q) == LOOKAHEAD), clk_i, rst_ni)
   `MTN_ASSERT_KNOWN(OpenKnown, open_o, clk_i, rst_ni)
   `MTN_COVER(PopAndPush, pop && push, clk_i, rst_ni)
   `MTN_COVER(PopTwo, pop_two, clk_i, rst_ni)
   `MTN_COVER(AcceptKeepsFirst, accept_now && keep_first, clk_i, rst_ni)
   `MTN_COVER(AcceptCarriesHold, accept_now && (carry_d != '0), clk_i, rst_ni)
+  `MTN_COVER(AcceptKeepsRise, accept_now && rise_valid_d, clk_i, rst_ni)
+  `MTN_COVER(StepRiseHolds, rise_valid_q && rise_level && !(head_valid_d && head_d.level), clk_i,
+             rst_ni)
 
 endmodule
