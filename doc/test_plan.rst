@@ -462,6 +462,12 @@ own, each with a model written from the standard and the specification.
        every cycle against the model and must not fall at the acceptance.
        A second request during each port's first preparation must be
        counted in ``CONFIG_CHANGE_ERROR`` within two cycles.
+   * - ``tb_sched_hold_step``
+     - Steps forward and back that land 20 to 600 ns before a hold entry
+       with ``HOLD_ADVANCE`` 400 ns, with the hold entry inside the cycle of
+       the point and first in the next cycle, under preemptable and express
+       traffic. ``hold`` is checked against the model from the first cycle
+       after each step, and in the first 15 ns it may rise up to 6 ns early.
    * - ``tb_frer``, ``tb_frer_bridge``, ``tb_frer_full``
      - The replication unit against a model of 802.1CB recovery: random
        loss, duplication and reordering within and beyond the history, rogue

@@ -24,6 +24,7 @@ module sched_bench #(
   localparam int unsigned SCENARIO_CLOSING = 8;
   localparam int unsigned SCENARIO_HELD_DROP = 9;
   localparam int unsigned SCENARIO_HOLD_ACCEPT = 10;
+  localparam int unsigned SCENARIO_HOLD_STEP = 11;
   localparam int unsigned N_LANES = 2 * N_LINE + 1;
   localparam int unsigned N_QENTRIES = 1024;
   localparam int unsigned N_CELLS = 4096;
@@ -493,6 +494,10 @@ module sched_bench #(
   level_t levels[MAX_LINE][$];
   int unsigned hold_mismatches = 0;
   int unsigned hold_samples = 0;
+  // Hold is checked after steps too, where the first cycles after a step
+  // may rise up to 6 ns early.
+  bit hold_after_step = (SCENARIO == SCENARIO_HOLD_STEP);
+  localparam longint STEP_EARLY_NS = 15;
 
   function automatic logic level_of(int p, longint t);
     logic level;
@@ -524,7 +529,7 @@ module sched_bench #(
       change = gates[p].hold_log.pop_front();
       levels[p].push_back('{at: change.at, level: change.hold});
     end
-    if (!step_window && cycle >= hold_quiet_until[p])
+    if ((!step_window || (hold_after_step && !step_pending)) && cycle >= hold_quiet_until[p])
       hold_history[p].push_back('{at: master_ns, hold: mm_hold[p]});
     else hold_history[p].delete();
     while (hold_history[p].size() != 0 &&
@@ -538,7 +543,8 @@ module sched_bench #(
               p, sample.at - 3
           ) && sample.hold != expected_hold(
               p, sample.at + 3
-          )) begin
+          ) && !(hold_after_step && sample.at < last_step_ns + STEP_EARLY_NS &&
+                 sample.hold == expected_hold(p, sample.at + 6))) begin
         hold_mismatches++;
         if (hold_mismatches <= 20)
           fail($sformatf(
@@ -1411,6 +1417,7 @@ module sched_bench #(
       SCENARIO_CLOSING: closing_run();
       SCENARIO_HELD_DROP: held_drop_run();
       SCENARIO_HOLD_ACCEPT: hold_accept_run();
+      SCENARIO_HOLD_STEP: hold_step_run();
       default: fail("unknown scenario");
     endcase
 

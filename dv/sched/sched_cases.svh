@@ -633,6 +633,77 @@
     drain_open(1_000_000);
   endtask
 
+  // HOLD STEP RUN
+  // Steps forward and back that land 20 to 600 ns before a hold entry, so
+  // that hold must be high from the first cycle after the step or rise
+  // within the first cycles, both inside the cycle of the point and with
+  // the hold entry first in the next cycle. Hold is checked after each step.
+  function automatic gate_config_t hold_step_list(int unsigned p, bit hold_first);
+    gate_config_t list;
+    longint held;
+    held = (p < N_GMII) ? 4_000 : 1_500;
+    list = empty_list(0);
+    if (hold_first) begin
+      add_entry(list, 8'hff, held, GATE_OP_HOLD);
+      add_entry(list, 8'hff, held, GATE_OP_RELEASE);
+      add_entry(list, 8'hff, (p < N_GMII) ? 9_000 : 5_000);
+    end else begin
+      list = hold_accept_list(p);
+    end
+    close_cycle(list);
+    return list;
+  endfunction
+
+  // start of the hold entry in its cycle
+  function automatic longint hold_offset(gate_config_t list);
+    longint offset;
+    offset = 0;
+    for (int unsigned i = 0; i < list.length; i++) begin
+      if (list.entries[i].op == GATE_OP_HOLD) return offset;
+      offset += longint'(list.entries[i].interval);
+    end
+    return offset;
+  endfunction
+
+  task automatic hold_step_run();
+    longint lead[6] = '{20, 100, 250, 390, 410, 600};
+    for (int p = 0; p < N_LINE; p++) begin
+      set_lanes(p, 8'h0f);
+      preempt_active[p] = 1'b1;
+      frag_k[p] = $urandom_range(0, 3);
+      traffic[p] = 8'hff;
+      set_hold_advance(p, 400);
+    end
+    for (int layout = 0; layout < 2; layout++) begin
+      for (int p = 0; p < N_LINE; p++) begin
+        gate_config_t list;
+        list = hold_step_list(p, layout == 1);
+        list.base = master_ns + 10_000;
+        program_list(p, list, 1'b1);
+      end
+      wait_changes();
+      source_on = 1'b1;
+      for (int round = 0; round < 12; round++) begin
+        int unsigned p;
+        gate_config_t list;
+        longint point;
+        longint cycles;
+        p = round % N_LINE;
+        list = gates[p].oper;
+        // a cycle three ahead of the step, or two behind it
+        cycles = (round % 4 < 2) ? 3 : -2;
+        point = master_ns + STEP_LEAD + cycles * list.cycle;
+        point -= (point - list.base) % list.cycle;
+        point += hold_offset(list) - lead[round % 6];
+        step_time(point, 1'b1);
+        $display("%s: port %0d stepped to %0d, %0d ns before its hold entry", NAME, p, point,
+                 lead[round % 6]);
+        wait_ns(longint'($urandom_range(3_000, 12_000)));
+      end
+    end
+    drain_open(1_000_000);
+  endtask
+
   // A copy that comes back late again and again waits for a window it
   // cannot use. Forced returns and returns near a step or a change request
   // do not count, and only the windows run, with light express load, is

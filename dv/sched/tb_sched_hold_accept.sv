@@ -1,4 +1,4 @@
-// Scheduler testbench top: hold through the acceptance of a change that keeps the list, and a request during a preparation.
+// Scheduler testbench top: hold through a change acceptance, and a request during a preparation.
 module tb_sched_hold_accept;
   sched_bench #(
       .NAME    ("tb_sched_hold_accept"),

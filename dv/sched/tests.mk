@@ -21,3 +21,5 @@ SEEDS_tb_sched_held_drop := 1
 DUT_tb_sched_held_drop := mtn_egress
 SEEDS_tb_sched_hold_accept := 1 2
 DUT_tb_sched_hold_accept := mtn_egress
+SEEDS_tb_sched_hold_step := 1 2
+DUT_tb_sched_hold_step := mtn_egress
