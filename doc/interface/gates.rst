@@ -164,7 +164,7 @@ that sets the hold level, which is the state at the wrap across the cycle
 end. A walk backward from the last entry inside the cycle to entry 0 then
 writes the rows, one entry per cycle, and the records of the windows. It
 starts when the copy has ended and ends at most 2 x 256 + 16 cycles after
-t0, later by one cycle for each bank read of a step search (ten at most),
+t0, later by one cycle for each bank read of a step search (18 at most),
 which goes first. Table commands and the lookahead give way to the walk
 while it reads the bank. The walk takes longer than the 300 cycles to the
 acceptance, which we kept, so a list can be accepted before its table is
@@ -373,10 +373,18 @@ still runs leaves every class at ``remain`` 0 until the walk ends, at most
 256 cycles.
 
 The next entry after P can land up to eleven cycles late if it starts less
-than 31 ns after P, while the lookahead is rebuilt. For the same eleven cycles
-``hold`` follows the entry at P and does not look ahead. A step that is not
+than 31 ns after P, while the lookahead is rebuilt. A step that is not
 taken at its predicted edge, because the time unit ran off its nominal
 increment, is taken one cycle late when the step epoch changes.
+
+Once the position is found, the engine reads on through the entries after
+it, at most eight, until one sets the hold level. This takes at most 19
+cycles more. The entries read are those of P's cycle and, when no change is
+pending or the step takes the pending list into force, those of the next
+cycle. ``hold`` follows the MAC hold rule from the first cycle after the
+step with the entry found, until the rebuilt lookahead has reached it. A
+hold level set in the next cycle after a step into the old list of a
+pending change is seen only once the lookahead has been rebuilt.
 
 Reset
 -----
