@@ -1,0 +1,1043 @@
+// MAC hold of the port gate engines across changes and steps, and refused change requests.
+
+`timescale 1ns / 1ps
+
+module gate_change_bench #(
+    parameter string NAME = "tb_gate_hold_change",
+    parameter int unsigned SCENARIO = 0
+);
+  import mtn_pkg::*;
+
+  localparam int unsigned SCENARIO_HOLD_CHANGE = 0;
+  localparam int unsigned SCENARIO_HOLD_STEP = 1;
+  localparam int unsigned SCENARIO_CHANGE_REFUSED = 2;
+
+  localparam realtime PERIOD = 2.7778ns;
+  localparam int N = 2;
+  localparam int MAX_LISTS = 64;
+  localparam int MAX_ENTRIES = 16;
+  localparam longint BILLION = 1_000_000_000;
+  localparam longint INF = 64'h3FFF_FFFF_FFFF_FFFF;
+  localparam longint MARGIN = 4096;
+  localparam longint HOLD_EARLY = 6;
+  localparam longint ADVANCE = 400;
+  localparam longint CYCLE_NS = 3;  // one core cycle, rounded up
+  localparam logic [31:0] INCR_FRAC = 32'hC71C71C7;
+  localparam longint STEP_LEAD = 1000;
+  localparam longint ACCEPT_CYCLES = 300;
+  localparam longint ACCEPT_DELAY_NS = (ACCEPT_CYCLES * 25 + 4) / 9;  // cycles of 25/9 ns
+  localparam longint NEAR_CYCLES = 100;  // hold checks this soon after an acceptance or step
+  localparam int MAX_REPORTS = 100;
+
+  // Register offsets
+  localparam int CONTROL = 'h00;
+  localparam int ADMIN_GATES = 'h04;
+  localparam int ADMIN_LENGTH = 'h08;
+  localparam int ADMIN_BASE_NS = 'h0c;
+  localparam int ADMIN_BASE_SEC_LO = 'h10;
+  localparam int ADMIN_BASE_SEC_HI = 'h14;
+  localparam int ADMIN_CYCLE = 'h18;
+  localparam int ADMIN_EXTENSION = 'h1c;
+  localparam int HOLD_ADVANCE = 'h20;
+  localparam int CONFIG_CHANGE = 'h24;
+  localparam int STATUS = 'h28;
+  localparam int CHANGE_NS = 'h2c;
+  localparam int CHANGE_SEC_LO = 'h30;
+  localparam int CHANGE_ERROR = 'h38;
+  localparam int OPER_BASE_NS = 'h48;
+
+  localparam int STATUS_PENDING = 0;
+  localparam int STATUS_RUNNING = 1;
+
+  logic clk;
+  logic rst_n;
+  reg_req_t reg_req;
+  reg_rsp_t reg_rsp;
+  tbl_req_t tbl_req;
+  tbl_rsp_t tbl_rsp;
+  logic init_done;
+  gate_status_t [N-1:0] status;
+  gate_runs_t [N-1:0] runs;
+  logic [N-1:0] gate_enable;
+  gate_gen_t [N-1:0] generation;
+  logic irq_change;
+  time_bcast_t bcast;
+
+  initial begin
+    clk = 1'b0;
+    forever #(PERIOD / 2) clk = !clk;
+  end
+
+  mtn_gates #(
+      .N_LINE_PORTS(N)
+  ) dut (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .time_bcast_i     (bcast),
+      .reg_req_i        (reg_req),
+      .reg_rsp_o        (reg_rsp),
+      .tbl_req_i        (tbl_req),
+      .tbl_rsp_o        (tbl_rsp),
+      .init_done_o      (init_done),
+      .gate_status_o    (status),
+      .gate_runs_o      (runs),
+      .gate_enable_o    (gate_enable),
+      .gate_generation_o(generation),
+      .renew_i          ('0),
+      .irq_change_o     (irq_change)
+  );
+
+  // TIME MASTER
+  // The time unit at its reset increment. A step is applied at the first
+  // edge whose time reaches step_at.
+  longint now_ns;
+  logic [31:0] now_frac;
+  logic [15:0] epoch;
+  logic step_pending;
+  longint step_at;
+  longint step_offset;
+  int step_requests;
+  int step_served;
+  longint cycle;  // index of the core cycle
+
+  always_comb begin
+    bcast = '0;
+    bcast.now.epoch = epoch;
+    bcast.now.sec = SEC_W'(now_ns / BILLION);
+    bcast.now.ns = NS_W'(now_ns % BILLION);
+    bcast.now.frac = now_frac;
+    bcast.step_pending = step_pending;
+    bcast.step_at_sec = SEC_W'(step_at / BILLION);
+    bcast.step_at_ns = NS_W'(step_at % BILLION);
+    bcast.step_negative = step_offset < 0;
+    bcast.step_sec = SEC_W'((step_offset < 0 ? -step_offset : step_offset) / BILLION);
+    bcast.step_ns = NS_W'((step_offset < 0 ? -step_offset : step_offset) % BILLION);
+  end
+
+  always @(posedge clk) begin
+    longint next_ns;
+    logic [32:0] frac;
+    cycle <= cycle + 1;
+    if (step_requests != step_served && !step_pending) begin
+      step_pending <= 1'b1;
+      step_served  <= step_requests;
+    end
+    frac = 33'(now_frac) + 33'(INCR_FRAC);
+    next_ns = now_ns + 2 + longint'(frac[32]);
+    now_frac <= frac[31:0];
+    if (step_pending && next_ns >= step_at) begin
+      next_ns = next_ns + step_offset;
+      epoch <= epoch + 1'b1;
+      step_pending <= 1'b0;
+    end
+    now_ns <= next_ns;
+  end
+
+  // The first cycle after the step shows a time at or just past target.
+  task automatic step_to(longint target);
+    @(posedge clk);
+    step_at <= now_ns + STEP_LEAD;
+    step_offset <= target - (now_ns + STEP_LEAD);
+    repeat (3) @(posedge clk);
+    step_requests++;
+    wait (step_pending);
+    wait (!step_pending);
+    @(posedge clk);
+    $display("%0t: stepped to %0d ns (target %0d)", $time, now_ns, target);
+  endtask
+
+  task automatic wait_ns(longint span);
+    longint end_ns;
+    end_ns = now_ns + span;
+    while (now_ns < end_ns) @(posedge clk);
+  endtask
+
+  task automatic wait_until_ns(longint end_ns);
+    while (now_ns < end_ns) @(posedge clk);
+  endtask
+
+  // BUS TASKS
+  // Every task returns right after a clock edge. With ready_at given, the
+  // access is placed so that its ready comes in exactly that cycle.
+  longint bus_latency = 1;  // cycles from valid to ready
+  longint ready_cycle;
+  longint ready_ns;
+
+  task automatic bus_access(int port, int offset, bit write, logic [31:0] wdata,
+                            output logic [31:0] rdata, input longint ready_at = -1);
+    longint valid_cycle;
+    if (ready_at >= 0) begin
+      if (cycle > ready_at - bus_latency - 1)
+        $fatal(1, "testbench: access for cycle %0d placed too late (cycle %0d)", ready_at, cycle);
+      while (cycle < ready_at - bus_latency - 1) @(posedge clk);
+    end else begin
+      @(posedge clk);
+    end
+    valid_cycle = cycle + 1;
+    reg_req <= '{
+        valid: 1'b1,
+        write: write,
+        addr: 16'(port * 'h100 + offset),
+        wdata: wdata,
+        wstrb: 4'hf
+    };
+    do @(posedge clk); while (!reg_rsp.ready);
+    reg_req <= '0;
+    ready_cycle = cycle;
+    ready_ns = now_ns;
+    rdata = reg_rsp.rdata;
+    if (reg_rsp.error)
+      $fatal(1, "testbench: access of port %0d offset 0x%0h answered an error", port, offset);
+    if (ready_at >= 0 && ready_cycle != ready_at)
+      $fatal(1, "testbench: ready in cycle %0d, not %0d", ready_cycle, ready_at);
+    if (ready_at < 0) bus_latency = ready_cycle - valid_cycle;
+  endtask
+
+  task automatic reg_write(int port, int offset, logic [31:0] data, input longint ready_at = -1);
+    logic [31:0] unused;
+    bus_access(port, offset, 1'b1, data, unused, ready_at);
+  endtask
+
+  task automatic reg_read(int port, int offset, output logic [31:0] data,
+                          input longint ready_at = -1);
+    bus_access(port, offset, 1'b0, '0, data, ready_at);
+  endtask
+
+  // Read with the access taken in cycle taken_at or later
+  task automatic reg_read_from(int port, int offset, longint taken_at, output logic [31:0] data);
+    longint ready_at;
+    ready_at = taken_at + bus_latency;
+    if (ready_at < cycle + bus_latency + 1) ready_at = cycle + bus_latency + 1;
+    reg_read(port, offset, data, ready_at);
+  endtask
+
+  task automatic table_write(int port, int entry, logic [7:0] gates, gate_op_e op,
+                             longint interval);
+    @(posedge clk);
+    tbl_req <= '{
+        valid: 1'b1,
+        table_id: TBL_GATE_LIST,
+        op: TBL_OP_WRITE,
+        index: 16'((port << 9) | entry),
+        data: {214'd0, op, gates, 32'(interval)}
+    };
+    @(posedge clk);
+    tbl_req <= '0;
+    for (int n = 0; !tbl_rsp.done; n++) begin
+      if (n == 2000) $fatal(1, "testbench: table write of port %0d never ends", port);
+      @(posedge clk);
+    end
+    if (tbl_rsp.status != TBL_OK) $fatal(1, "testbench: table write of port %0d refused", port);
+  endtask
+
+  // MODEL
+  // One list runs per port, and an accepted change waits for its change
+  // time. A list repeats on the grid of its origin in both directions.
+  int list_count[N];
+  int running[N];  // -1 before the first list
+  int pending[N];  // -1 when no change is pending
+  longint l_origin[N][MAX_LISTS];
+  longint l_cycle[N][MAX_LISTS];
+  int l_length[N][MAX_LISTS];
+  longint l_offset[N][MAX_LISTS][MAX_ENTRIES];
+  bit l_level[N][MAX_LISTS][MAX_ENTRIES];
+  longint l_hold_offset[N][MAX_LISTS];  // start of the entry that sets the hold
+
+  // admin list as written
+  logic [7:0] a_gates[N][MAX_ENTRIES];
+  gate_op_e a_op[N][MAX_ENTRIES];
+  longint a_interval[N][MAX_ENTRIES];
+  int a_length[N];
+  longint a_cycle[N];
+  int a_shape[N];
+
+  function automatic longint floor_div(longint a, longint b);
+    longint q;
+    q = a / b;
+    if ((a % b) != 0 && ((a < 0) != (b < 0))) q--;
+    return q;
+  endfunction
+
+  function automatic longint floor_mod(longint a, longint b);
+    return a - floor_div(a, b) * b;
+  endfunction
+
+  // The admin list as a new list of the model. The entries before the first
+  // hold or release take the level at the end of the cycle.
+  function automatic int new_list(int p, longint origin);
+    int id;
+    longint offset;
+    bit level;
+    id = list_count[p]++;
+    if (id >= MAX_LISTS) $fatal(1, "testbench: too many lists");
+    l_origin[p][id] = origin;
+    l_cycle[p][id] = a_cycle[p];
+    l_length[p][id] = a_length[p];
+    l_hold_offset[p][id] = INF;
+    level = 1'b0;
+    for (int i = 0; i < a_length[p]; i++) begin
+      if (a_op[p][i] == GATE_OP_HOLD) level = 1'b1;
+      if (a_op[p][i] == GATE_OP_RELEASE) level = 1'b0;
+    end
+    offset = 0;
+    for (int i = 0; i < a_length[p]; i++) begin
+      if (a_op[p][i] == GATE_OP_HOLD) level = 1'b1;
+      if (a_op[p][i] == GATE_OP_RELEASE) level = 1'b0;
+      l_offset[p][id][i] = offset;
+      l_level[p][id][i]  = level;
+      if (a_op[p][i] == GATE_OP_HOLD && l_hold_offset[p][id] == INF) l_hold_offset[p][id] = offset;
+      offset += a_interval[p][i];
+    end
+    return id;
+  endfunction
+
+  function automatic int list_at(int p, longint t);
+    if (pending[p] >= 0 && t >= l_origin[p][pending[p]]) return pending[p];
+    return running[p];
+  endfunction
+
+  function automatic int entry_at(int p, int id, longint t);
+    longint phase;
+    int entry;
+    phase = floor_mod(t - l_origin[p][id], l_cycle[p][id]);
+    entry = 0;
+    for (int i = 0; i < l_length[p][id]; i++) if (l_offset[p][id][i] <= phase) entry = i;
+    return entry;
+  endfunction
+
+  function automatic bit level_at(int p, longint t);
+    int id;
+    id = list_at(p, t);
+    if (id < 0) return 1'b0;
+    return l_level[p][id][entry_at(p, id, t)];
+  endfunction
+
+  // First entry start after t
+  function automatic longint next_start(int p, longint t);
+    int id;
+    int entry;
+    longint start;
+    longint next;
+    id = list_at(p, t);
+    if (id < 0) return (pending[p] >= 0) ? l_origin[p][pending[p]] : INF;
+    start = t - floor_mod(t - l_origin[p][id], l_cycle[p][id]);
+    entry = entry_at(p, id, t);
+    next = (entry + 1 < l_length[p][id]) ? start + l_offset[p][id][entry+1] :
+        start + l_cycle[p][id];
+    if (pending[p] >= 0 && id != pending[p] && l_origin[p][pending[p]] > t &&
+        l_origin[p][pending[p]] < next)
+      next = l_origin[p][pending[p]];
+    return next;
+  endfunction
+
+  // The rule: hold is high at t when the level is set at some time in
+  // [t, t + advance].
+  function automatic bit hold_at(int p, longint t, longint advance);
+    longint at;
+    if (level_at(p, t)) return 1'b1;
+    at = t;
+    for (int n = 0; n < 4 * MAX_ENTRIES; n++) begin
+      at = next_start(p, at);
+      if (at > t + advance) return 1'b0;
+      if (level_at(p, at)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // The hold is high by the advance alone and the next entry does not set
+  // the level, so it rests on an entry past the first of the lookahead.
+  function automatic bit hold_deep(int p, longint t);
+    longint next;
+    if (level_at(p, t) || !hold_at(p, t, ADVANCE)) return 1'b0;
+    next = next_start(p, t);
+    return !level_at(p, next);
+  endfunction
+
+  // First time at or after t at which the running list's hold rises
+  function automatic longint next_rise(int p, longint t);
+    int id;
+    longint k;
+    id = running[p];
+    k = floor_div(t - l_origin[p][id] - l_hold_offset[p][id] + ADVANCE + l_cycle[p][id] - 1,
+                  l_cycle[p][id]);
+    return l_origin[p][id] + k * l_cycle[p][id] + l_hold_offset[p][id] - ADVANCE;
+  endfunction
+
+  // LIST SHAPES
+  // Shape 0 holds in entry 5 after four 40 ns entries, with every class
+  // open. Shape 1 holds in entry 5 after four entries of 32 to 64 ns and
+  // keeps the hold over one more entry. The last entry releases. Port 0
+  // has the lengths of a 1 Gb/s port, port 1 of a 10 Gb/s port.
+  task automatic write_shape(int p, int shape);
+    logic [7:0] gates[2][8] = '{
+        '{8'hff, 8'hff, 8'hff, 8'hff, 8'hff, 8'hff, 8'hff, 8'hff},
+        '{8'h7f, 8'hff, 8'h3f, 8'hff, 8'h80, 8'h80, 8'hff, 8'hff}
+    };
+    longint intervals[2][2][8] = '{
+        '{'{9000, 40, 40, 40, 40, 4000, 4000, 0}, '{5000, 40, 40, 40, 40, 1500, 1500, 0}},
+        '{'{6000, 32, 48, 64, 56, 3000, 500, 2500}, '{4000, 32, 48, 64, 56, 1200, 300, 1000}}
+    };
+    a_shape[p]  = shape;
+    a_length[p] = (shape == 0) ? 7 : 8;
+    a_cycle[p]  = 0;
+    for (int i = 0; i < a_length[p]; i++) begin
+      a_gates[p][i] = gates[shape][i];
+      a_op[p][i] = (i == 5) ? GATE_OP_HOLD : (i == a_length[p] - 1) ? GATE_OP_RELEASE : GATE_OP_SET;
+      a_interval[p][i] = intervals[shape][p][i];
+      a_cycle[p] += a_interval[p][i];
+      table_write(p, i, a_gates[p][i], a_op[p][i], a_interval[p][i]);
+    end
+  endtask
+
+  task automatic program_admin(int p, longint base);
+    reg_write(p, ADMIN_BASE_NS, 32'(base % BILLION));
+    reg_write(p, ADMIN_BASE_SEC_LO, 32'(base / BILLION));
+    reg_write(p, ADMIN_BASE_SEC_HI, 32'((base / BILLION) >> 32));
+    reg_write(p, ADMIN_CYCLE, 32'(a_cycle[p]));
+    reg_write(p, ADMIN_EXTENSION, 0);
+    reg_write(p, ADMIN_LENGTH, 32'(a_length[p]));
+  endtask
+
+  // Change time of a request taken at t0. It is the base when that is at or
+  // after t0 plus the margin, else the first later point of the base's grid.
+  function automatic longint change_time(longint base, longint cycle_time, longint t0);
+    longint floor_time;
+    floor_time = t0 + MARGIN;
+    if (base >= floor_time) return base;
+    return base + floor_div(floor_time - base + cycle_time - 1, cycle_time) * cycle_time;
+  endfunction
+
+  task automatic read_change_time(int p, output longint change);
+    logic [31:0] low;
+    logic [31:0] high;
+    reg_read(p, CHANGE_NS, low);
+    reg_read(p, CHANGE_SEC_LO, high);
+    change = longint'(high) * BILLION + longint'(low);
+  endtask
+
+  // HOLD CHECKER
+  // Sampled in the middle of each cycle against the rule at the time that
+  // now shows in that cycle. A change may land one core cycle early or late,
+  // and the hold may rise up to 6 ns early. A run of wrong cycles counts as
+  // one error, named after the event it follows: HoldAfterStep within 100
+  // cycles after a step, HoldAtChange within 100 cycles of an acceptance,
+  // HoldRule elsewhere.
+  bit check_on;
+  int errors;
+  int hold_checks;
+  int wrong_cycles;
+  int change_errors;
+  int step_errors;
+  int rule_errors;
+  int rise_errors;
+  int refusal_errors;
+  int deep_change_checks;  // hold resting past the first entry near an acceptance
+  int deep_step_checks;  // the same after a step
+  longint accept_cycle[N];  // acceptance of the last change request
+  longint step_cycle;  // first cycle after the last step
+  logic [15:0] epoch_seen;
+  bit model_last[N];
+  bit hold_last[N];
+  int model_rises[N];
+  int hold_rises[N];
+  int model_rises_seen[N];
+  int hold_rises_seen[N];
+  int quiet_cycles[N];  // cycles for which model and hold have both been low
+  int miss_cycles[N];  // length of the run of wrong cycles
+  string miss_rule[N];
+  string miss_text[N];
+
+  function automatic void report(string rule, string text);
+    errors++;
+    if (errors <= MAX_REPORTS) $error("%s: %s", rule, text);
+  endfunction
+
+  function automatic void close_miss(int p);
+    if (miss_cycles[p] == 0) return;
+    unique case (miss_rule[p])
+      "HoldAfterStep": step_errors++;
+      "HoldAtChange": change_errors++;
+      default: rule_errors++;
+    endcase
+    report(miss_rule[p], $sformatf("%s, for %0d cycles", miss_text[p], miss_cycles[p]));
+    miss_cycles[p] = 0;
+  endfunction
+
+  always @(negedge clk) begin
+    if (rst_n && check_on) begin
+      if (epoch !== epoch_seen) begin
+        epoch_seen = epoch;
+        step_cycle = cycle;
+      end
+      for (int p = 0; p < N; p++) begin
+        bit want;
+        bit got;
+        bit ok;
+        longint since_step;
+        longint since_accept;
+        if (pending[p] >= 0 && now_ns >= l_origin[p][pending[p]]) begin
+          running[p] = pending[p];
+          pending[p] = -1;
+        end
+        want = hold_at(p, now_ns, ADVANCE);
+        got = status[p].hold;
+        since_step = cycle - step_cycle;
+        since_accept = cycle - accept_cycle[p];
+        hold_checks++;
+
+        // one cycle early or late
+        ok = (got === want) || (got === model_last[p]) ||
+            (got === 1'b1 && hold_at(p, now_ns + CYCLE_NS, ADVANCE + HOLD_EARLY)) ||
+            (got === 1'b0 && !hold_at(p, now_ns + CYCLE_NS, ADVANCE));
+        if (hold_deep(p, now_ns)) begin
+          if (since_step >= 0 && since_step < NEAR_CYCLES) deep_step_checks++;
+          if (since_accept >= 0 && since_accept < NEAR_CYCLES) deep_change_checks++;
+        end
+        if (!ok) begin
+          wrong_cycles++;
+          if (miss_cycles[p] == 0) begin
+            miss_text[p] = $sformatf(
+                "port %0d from %0d ns: hold %0b where the rule (level set in [t, t + HOLD_ADVANCE]) gives %0b",
+                p,
+                now_ns,
+                got,
+                want
+            );
+            if (since_step >= 0 && since_step < NEAR_CYCLES) begin
+              miss_rule[p] = "HoldAfterStep";
+              miss_text[p] = {miss_text[p], $sformatf(", from cycle %0d after a step", since_step)};
+            end else if (since_accept >= -NEAR_CYCLES && since_accept < NEAR_CYCLES) begin
+              miss_rule[p] = "HoldAtChange";
+              miss_text[p] = {
+                miss_text[p],
+                $sformatf(", from cycle %0d after the acceptance of a change", since_accept)
+              };
+            end else begin
+              miss_rule[p] = "HoldRule";
+            end
+          end
+          miss_cycles[p]++;
+        end else begin
+          close_miss(p);
+        end
+
+        if (want && !model_last[p]) model_rises[p]++;
+        if (got === 1'b1 && hold_last[p] !== 1'b1) hold_rises[p]++;
+        quiet_cycles[p] = (!want && got === 1'b0) ? quiet_cycles[p] + 1 : 0;
+        model_last[p] = want;
+        hold_last[p] = got;
+      end
+    end
+  end
+
+  // The rises since the last comparison, compared only while model and hold
+  // have both been low for a while, so that a rise one cycle off stays on
+  // its side of the comparison.
+  task automatic compare_rises(string context_text, bit final_check = 1'b0);
+    for (int p = 0; p < N; p++) begin
+      int model_count;
+      int hold_count;
+      if (quiet_cycles[p] < 20) begin
+        if (final_check) begin
+          rise_errors++;
+          report("HoldRises", $sformatf(
+                 "port %0d: no quiet time to count the rises %s", p, context_text));
+        end
+        continue;
+      end
+      model_count = model_rises[p] - model_rises_seen[p];
+      hold_count  = hold_rises[p] - hold_rises_seen[p];
+      if (model_count != hold_count) begin
+        rise_errors++;
+        report("HoldRises", $sformatf(
+               "port %0d: hold rose %0d times since the last count (%s), the rule gives %0d",
+               p,
+               hold_count,
+               context_text,
+               model_count
+               ));
+      end
+      model_rises_seen[p] = model_rises[p];
+      hold_rises_seen[p]  = hold_rises[p];
+    end
+  endtask
+
+  // Until both ports are quiet, for at most span ns
+  task automatic wait_quiet(longint span);
+    longint end_ns;
+    end_ns = now_ns + span;
+    while ((quiet_cycles[0] < 20 || quiet_cycles[1] < 20) && now_ns < end_ns) @(posedge clk);
+  endtask
+
+  // START OF A RUN
+  // Both ports enabled with every class open, the hold advance set and the
+  // shape-0 list taking effect at a base ahead.
+  task automatic start_lists();
+    longint base[N];
+    for (int p = 0; p < N; p++) begin
+      reg_write(p, ADMIN_GATES, 8'hff);
+      reg_write(p, HOLD_ADVANCE, 32'(ADVANCE));
+      reg_write(p, CONTROL, 1);
+      write_shape(p, 0);
+      base[p] = now_ns + 8_000 + longint'($urandom_range(0, 5000));
+      program_admin(p, base[p]);
+      reg_write(p, CONFIG_CHANGE, 1);
+      accept_cycle[p] = ready_cycle + ACCEPT_CYCLES;
+      pending[p] = new_list(p, base[p]);
+    end
+    for (int p = 0; p < N; p++) begin
+      longint change;
+      wait (cycle >= accept_cycle[p] + 8);
+      @(posedge clk);
+      read_change_time(p, change);
+      if (change != base[p])
+        $fatal(1, "testbench: first change of port %0d at %0d, not %0d", p, change, base[p]);
+    end
+    wait_until_ns((base[0] > base[1] ? base[0] : base[1]) + 200);
+  endtask
+
+  // HOLD ACROSS ACCEPTANCES
+  // Each round requests a change whose acceptance comes offset ns after a
+  // hold rise of the running list: the same list on its running origin, or
+  // the other shape from a cycle start of the running list on.
+  task automatic change_round(int p, longint offset, bit other);
+    longint rise;
+    longint t0_target;
+    longint t0;
+    longint base;
+    longint low;
+    longint high;
+    longint change;
+    logic [31:0] data;
+    int id;
+    if (other) write_shape(p, 1 - a_shape[p]);
+    id = running[p];
+    rise = next_rise(p, now_ns + 1500 - offset);
+    t0_target = rise + offset - ACCEPT_DELAY_NS;
+    if (other) begin
+      longint from;
+      from = t0_target + MARGIN + 100;
+      base = l_origin[p][id] +
+          floor_div(from - l_origin[p][id] + l_cycle[p][id] - 1, l_cycle[p][id]) * l_cycle[p][id];
+    end else begin
+      base = l_origin[p][id];
+    end
+    program_admin(p, base);
+    while (now_ns + 2 * CYCLE_NS < t0_target) @(posedge clk);
+    reg_write(p, CONFIG_CHANGE, 1);
+    t0 = ready_ns;
+    accept_cycle[p] = ready_cycle + ACCEPT_CYCLES;
+    low = change_time(base, a_cycle[p], t0);
+    high = change_time(base, a_cycle[p], t0 + 1);
+    pending[p] = new_list(p, low);
+    wait (cycle >= accept_cycle[p] + 8);
+    @(posedge clk);
+    read_change_time(p, change);
+    if (change != low && change != high) begin
+      report("ChangeTime", $sformatf("port %0d: change time %0d, expected %0d", p, change, low));
+    end
+    l_origin[p][pending[p]] = change;
+    reg_read(p, CHANGE_ERROR, data);
+    if (data != 0)
+      report("ChangeTime", $sformatf("port %0d: change refused (%0d errors)", p, data));
+    $display(
+        "%0t: port %0d %s list requested at %0d, acceptance %0d ns from the hold rise at %0d, change at %0d",
+        $time, p, other ? "other" : "same", t0, t0 + ACCEPT_DELAY_NS - rise, rise, change);
+    wait_until_ns(change + 200);
+    compare_rises($sformatf(
+                  "%s list accepted %0d ns from a rise of port %0d",
+                  other ? "other" : "same",
+                  t0 + ACCEPT_DELAY_NS - rise,
+                  p
+                  ));
+  endtask
+
+  task automatic hold_change_case();
+    longint offsets[11] = '{-80, -20, 30, 60, 100, 150, 200, 280, 340, 380, 700};
+    int first_port;
+    first_port = $urandom_range(0, 1);
+    for (int k = 0; k < N; k++) begin
+      int p;
+      p = (first_port + k) % N;
+      for (int i = 10; i > 0; i--) begin
+        int j;
+        longint swap;
+        j = $urandom_range(0, i);
+        swap = offsets[i];
+        offsets[i] = offsets[j];
+        offsets[j] = swap;
+      end
+      for (int i = 0; i < 11; i++) begin
+        change_round(p, offsets[i] + longint'($urandom_range(0, 8)) - 4, i % 2);
+      end
+    end
+    if (deep_change_checks < 300) begin
+      report("HoldAtChange", $sformatf(
+             "only %0d checks of a hold resting past the first entry near an acceptance",
+             deep_change_checks
+             ));
+    end
+  endtask
+
+  // HOLD ACROSS STEPS
+  // Each step places the time offset ns from a hold rise of one port's
+  // list, some cycles of that list ahead of or behind the step point.
+  function automatic longint hold_length(int p, int id);
+    longint length;
+    length = 0;
+    for (int i = 0; i < l_length[p][id]; i++) begin
+      if (l_level[p][id][i]) begin
+        length += (i + 1 < l_length[p][id]) ? l_offset[p][id][i+1] - l_offset[p][id][i] :
+            l_cycle[p][id] - l_offset[p][id][i];
+      end
+    end
+    return length;
+  endfunction
+
+  task automatic step_round(int p, longint offset, longint cycles_away);
+    int id;
+    longint start;
+    longint target;
+    longint rise;
+    id = running[p];
+    start = now_ns + STEP_LEAD;
+    rise = l_origin[p][id] + (floor_div(start - l_origin[p][id], l_cycle[p][id]) + cycles_away) *
+        l_cycle[p][id] + l_hold_offset[p][id] - ADVANCE;
+    target = rise + offset;
+    step_to(target);
+    // past the release of that cycle, and on
+    wait_until_ns(rise + ADVANCE + hold_length(p, id) + 300);
+    wait_ns(longint'($urandom_range(0, 3000)));
+    wait_quiet(20_000);
+    compare_rises($sformatf("step to %0d ns from a rise of port %0d", offset, p));
+  endtask
+
+  // Step points from a hold rise, in ns. Each lies at least 31 ns before
+  // the next entry start, because the specification lets that entry land
+  // late after a step. The last one is replaced by the middle of the hold.
+  longint step_offsets[2][15] = '{
+      '{-5000, -300, -100, -40, 5, 40, 100, 150, 200, 243, 283, 323, 363, 405, 0},
+      '{-5000, -300, -100, -40, 5, 40, 100, 120, 160, 235, 285, 300, 350, 405, 0}
+  };
+
+  task automatic hold_step_case();
+    longint away[8] = '{1, 2, 5, -1, -2, -4, 300, -300};
+    for (int shape = 0; shape < 2; shape++) begin
+      if (shape == 1) begin
+        // Taken well before a hold rise, where no check depends on the
+        // acceptance.
+        for (int p = 0; p < N; p++) change_round(p, -3000, 1'b1);
+      end
+      for (int p = 0; p < N; p++) begin
+        longint offsets[15];
+        offsets = step_offsets[shape];
+        offsets[14] = ADVANCE + hold_length(p, running[p]) / 2;
+        for (int i = 14; i > 0; i--) begin
+          int j;
+          longint swap;
+          j = $urandom_range(0, i);
+          swap = offsets[i];
+          offsets[i] = offsets[j];
+          offsets[j] = swap;
+        end
+        for (int i = 0; i < 15; i++) step_round(p, offsets[i], away[$urandom_range(0, 7)]);
+      end
+    end
+    if (deep_step_checks < 600) begin
+      report("HoldAfterStep", $sformatf(
+             "only %0d checks of a hold resting past the first entry after a step", deep_step_checks
+             ));
+    end
+  endtask
+
+  // REFUSED REQUESTS
+  // A request while a change is pending (from its own request on) is refused
+  // and counted within two cycles, and changes nothing else. Each round takes
+  // a first request in cycle r0 and one or two more requests in r0 + later
+  // cycles. With invalid set the list has an entry under 32 ns, so that the
+  // engine counts its own error at the acceptance, 300 cycles after r0.
+  localparam longint REFUSAL_CYCLE = 1000;  // cycle time of the lists here
+
+  task automatic refusal_round(int p, longint later, longint third, bit invalid);
+    longint r0;
+    longint low;
+    longint high;
+    longint last;
+    longint change;
+    longint count_at;
+    int q;
+    int requests;
+    int expected;
+    logic [31:0] count_before;
+    logic [31:0] other_count;
+    logic [31:0] data;
+    logic [31:0] state;
+    string round_text;
+    q = 1 - p;
+    requests = (third > 0) ? 2 : 1;
+    round_text = (third > 0) ?
+        $sformatf("port %0d, requests at r0 + %0d and r0 + %0d", p, later, third) :
+        $sformatf("port %0d, request at r0 + %0d", p, later);
+    if (invalid) round_text = {round_text, " after an invalid list"};
+
+    table_write(p, 0, 8'h0f, GATE_OP_SET, invalid ? 10 : 500);
+    table_write(p, 1, 8'hf0, GATE_OP_SET, invalid ? 990 : 500);
+    reg_write(p, ADMIN_BASE_NS, 0);
+    reg_write(p, ADMIN_BASE_SEC_LO, 0);
+    reg_write(p, ADMIN_BASE_SEC_HI, 0);
+    reg_write(p, ADMIN_CYCLE, 32'(REFUSAL_CYCLE));
+    reg_write(p, ADMIN_EXTENSION, 0);
+    reg_write(p, ADMIN_LENGTH, 2);
+    reg_read(p, STATUS, state);
+    if (state[STATUS_PENDING]) $fatal(1, "testbench: a change of port %0d is still pending", p);
+    reg_read(p, CHANGE_ERROR, count_before);
+    reg_read(q, CHANGE_ERROR, other_count);
+
+    // first request, then another base that a wrongly taken request would show
+    reg_write(p, CONFIG_CHANGE, 1);
+    r0   = ready_cycle;
+    low  = change_time(0, REFUSAL_CYCLE, ready_ns);
+    high = change_time(0, REFUSAL_CYCLE, ready_ns + 1);
+    if (later >= 5) reg_write(p, ADMIN_BASE_NS, 500);
+    reg_write(p, CONFIG_CHANGE, 1, r0 + later);
+    if (third > 0) reg_write(p, CONFIG_CHANGE, 1, r0 + third);
+    last = (third > 0) ? r0 + third : r0 + later;
+
+    // counted within two cycles of the last request, and of the acceptance
+    // when the engine refuses the list itself
+    count_at = last + 3;
+    if (invalid && count_at < r0 + ACCEPT_CYCLES + 3) count_at = r0 + ACCEPT_CYCLES + 3;
+    reg_read_from(p, CHANGE_ERROR, count_at, data);
+    reg_read(p, STATUS, state);
+    expected = int'(count_before) + requests + int'(invalid);
+    if (!invalid) begin
+      if (data != expected || !state[STATUS_PENDING]) begin
+        refusal_errors++;
+        report("ChangeRefused", $sformatf(
+               "%s: CONFIG_CHANGE_ERROR %0d and CONFIG_PENDING %0b within two cycles, expected %0d and 1 (a change is pending)",
+               round_text,
+               data,
+               state[STATUS_PENDING],
+               expected
+               ));
+      end
+    end else if (last - r0 < ACCEPT_CYCLES - 1 || !state[STATUS_PENDING]) begin
+      // Refused before the acceptance or in its cycle. A request from r0 +
+      // 299 on may come after the acceptance has cleared the first change,
+      // because the specification places the acceptance both 300 cycles
+      // after t0 and 299 cycles after change_i, and is then taken.
+      if (data != expected || state[STATUS_PENDING]) begin
+        refusal_errors++;
+        report("ChangeRefused", $sformatf(
+               "%s: CONFIG_CHANGE_ERROR %0d and CONFIG_PENDING %0b after the acceptance, expected %0d and 0",
+               round_text,
+               data,
+               state[STATUS_PENDING],
+               expected
+               ));
+      end
+    end else begin
+      // The last request was taken, and its invalid list is counted at its
+      // own acceptance.
+      if (data != expected - 1) begin
+        refusal_errors++;
+        report("ChangeRefused", $sformatf(
+               "%s: CONFIG_CHANGE_ERROR %0d with the last request taken, expected %0d",
+               round_text,
+               data,
+               expected - 1
+               ));
+      end
+      wait (cycle >= last + ACCEPT_CYCLES + 8);
+      @(posedge clk);
+      reg_read(p, STATUS, state);
+      if (state[STATUS_PENDING]) begin
+        refusal_errors++;
+        report("ChangeRefused", $sformatf(
+               "%s: CONFIG_PENDING after the second acceptance", round_text));
+      end
+    end
+
+    if (!invalid) begin
+      // the pending change is the first request's
+      wait (cycle >= r0 + ACCEPT_CYCLES + 10);
+      @(posedge clk);
+      read_change_time(p, change);
+      if (change != low && change != high) begin
+        refusal_errors++;
+        report("ChangeRefused", $sformatf(
+               "%s: change time %0d, the first request gives %0d", round_text, change, low));
+        change = low;
+      end
+      wait_until_ns(change + 300);
+      reg_read(p, STATUS, state);
+      reg_read(p, OPER_BASE_NS, data);
+      if (!state[STATUS_RUNNING] || state[STATUS_PENDING] || data != 0) begin
+        refusal_errors++;
+        report("ChangeRefused", $sformatf(
+               "%s: after the change time RUNNING %0b, CONFIG_PENDING %0b, OPER_BASE_NS %0d",
+               round_text,
+               state[STATUS_RUNNING],
+               state[STATUS_PENDING],
+               data
+               ));
+      end
+    end else begin
+      // The remainder unit may stay busy for 120 cycles after a list that
+      // the acceptance refused.
+      wait (cycle >= last + 2 * ACCEPT_CYCLES);
+      @(posedge clk);
+    end
+
+    // nothing else counted, on either port
+    reg_read(p, CHANGE_ERROR, data);
+    $display("%0t: %s: %0d errors counted, %0d expected", $time, round_text,
+             int'(data) - int'(count_before), expected - int'(count_before));
+    if (data != expected) begin
+      refusal_errors++;
+      report("ChangeRefused", $sformatf(
+             "%s: CONFIG_CHANGE_ERROR %0d at the end, expected %0d", round_text, data, expected));
+    end
+    reg_read(q, CHANGE_ERROR, data);
+    if (data != other_count) begin
+      refusal_errors++;
+      report("ChangeRefused", $sformatf(
+             "%s: CONFIG_CHANGE_ERROR of port %0d moved to %0d", round_text, q, data));
+    end
+  endtask
+
+  // Offsets of the refused requests: one request, two requests two cycles
+  // apart (the closest the bus allows), and one request around the
+  // acceptance of an invalid list.
+  task automatic change_refused_case();
+    localparam int N_CASES = 30 + 6 + 10;
+    longint later[N_CASES];
+    longint third[N_CASES];
+    bit invalid[N_CASES];
+    int order[N_CASES];
+    longint singles[3][10] = '{
+        '{2, 3, 4, 5, 6, 7, 9, 12, 16, 25},
+        '{40, 64, 100, 128, 150, 200, 250, 270, 280, 290},
+        '{295, 297, 298, 299, 300, 301, 302, 305, 310, 320}
+    };
+    longint pairs[6] = '{2, 100, 296, 297, 298, 299};
+    longint at_acceptance[10] = '{2, 150, 290, 296, 297, 298, 299, 300, 301, 297};
+    foreach (singles[i, j]) begin
+      later[10*i+j]   = singles[i][j];
+      third[10*i+j]   = -1;
+      invalid[10*i+j] = 1'b0;
+    end
+    foreach (pairs[i]) begin
+      later[30+i]   = pairs[i];
+      third[30+i]   = pairs[i] + 2;
+      invalid[30+i] = 1'b0;
+    end
+    foreach (at_acceptance[i]) begin
+      later[36+i]   = at_acceptance[i];
+      third[36+i]   = (i == 9) ? 299 : -1;  // the last one with a second refusal
+      invalid[36+i] = 1'b1;
+    end
+    foreach (order[i]) order[i] = i;
+    for (int i = N_CASES - 1; i > 0; i--) begin
+      int j;
+      int swap;
+      j = $urandom_range(0, i);
+      swap = order[i];
+      order[i] = order[j];
+      order[j] = swap;
+    end
+    for (int p = 0; p < N; p++) begin
+      reg_write(p, ADMIN_GATES, 8'hff);
+      reg_write(p, CONTROL, 1);
+    end
+    foreach (order[i]) begin
+      int k;
+      k = order[i];
+      refusal_round($urandom_range(0, 1), later[k], third[k], invalid[k]);
+    end
+  endtask
+
+  initial begin
+    errors = 0;
+    hold_checks = 0;
+    wrong_cycles = 0;
+    change_errors = 0;
+    step_errors = 0;
+    rule_errors = 0;
+    rise_errors = 0;
+    refusal_errors = 0;
+    deep_change_checks = 0;
+    deep_step_checks = 0;
+    reg_req = '0;
+    tbl_req = '0;
+    now_ns = 5 * BILLION + longint'($urandom_range(0, 1_000_000));
+    now_frac = '0;
+    epoch = '0;
+    epoch_seen = '0;
+    step_pending = 1'b0;
+    step_at = 0;
+    step_offset = 0;
+    step_requests = 0;
+    step_served = 0;
+    step_cycle = -INF;
+    cycle = 0;
+    check_on = 1'b0;
+    for (int p = 0; p < N; p++) begin
+      list_count[p] = 0;
+      running[p] = -1;
+      pending[p] = -1;
+      accept_cycle[p] = -INF;
+      model_last[p] = 1'b0;
+      miss_cycles[p] = 0;
+      hold_last[p] = 1'b0;
+      model_rises[p] = 0;
+      hold_rises[p] = 0;
+      model_rises_seen[p] = 0;
+      hold_rises_seen[p] = 0;
+      quiet_cycles[p] = 0;
+    end
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n = 1'b1;
+    wait (init_done);
+    @(posedge clk);
+    check_on = 1'b1;
+
+    unique case (SCENARIO)
+      SCENARIO_HOLD_CHANGE: begin
+        start_lists();
+        hold_change_case();
+      end
+      SCENARIO_HOLD_STEP: begin
+        start_lists();
+        hold_step_case();
+      end
+      default: change_refused_case();
+    endcase
+
+    if (SCENARIO != SCENARIO_CHANGE_REFUSED) begin
+      wait_quiet(40_000);
+      compare_rises("at the end", 1'b1);
+    end
+    check_on = 1'b0;
+    for (int p = 0; p < N; p++) close_miss(p);
+    $display(
+        "hold checks %0d (%0d wrong), near an acceptance %0d and after a step %0d past the first entry",
+        hold_checks, wrong_cycles, deep_change_checks, deep_step_checks);
+    $display("hold rises %0d and %0d, the rule gives %0d and %0d", hold_rises[0], hold_rises[1],
+             model_rises[0], model_rises[1]);
+    $display(
+        "errors: HoldAtChange %0d, HoldAfterStep %0d, HoldRule %0d, HoldRises %0d, ChangeRefused %0d",
+        change_errors, step_errors, rule_errors, rise_errors, refusal_errors);
+    if (hold_checks < 10_000) report("HoldRule", "too few hold checks");
+    if (errors == 0) $display("PASS %s", NAME);
+    else $display("FAIL %s: %0d errors", NAME, errors);
+    $finish;
+  end
+
+  initial begin
+    #20ms;
+    $fatal(1, "watchdog");
+  end
+
+endmodule
