@@ -148,7 +148,7 @@ module mtn_gate_timeline #(
   logic       [  COUNT_W-1:0] count_q;
   logic       [  COUNT_W-1:0] passed_q;  // items already reached by the advanced time
   logic       [LOOKAHEAD-1:0] carry_q;  // levels of passed items the refill has not reached
-  logic                       rise_valid_q;  // a rise after a step the refill has not reached
+  logic                       rise_valid_q;  // a rise the refill has not reached
   gate_time_t                 rise_start_q;
   logic       [  COUNT_W-1:0] rise_place_q;
   logic       [          2:0] rise_age_q;  // cycles since the step load, up to 4
@@ -291,6 +291,22 @@ module mtn_gate_timeline #(
       advanced_q, items_q[PLACE_W'(passed_q)].start
   );
 
+  // At an acceptance the first item behind the kept one that sets the hold
+  // level, is not yet passed and starts before the change time becomes the
+  // rise, so hold rises on time while the walk refills the queue up to it.
+  logic               accept_rise;
+  logic [PLACE_W-1:0] accept_rise_place;
+  always_comb begin
+    accept_rise = 1'b0;
+    accept_rise_place = '0;
+    for (int i = LOOKAHEAD - 1; i > 0; i--) begin
+      if ((i >= int'(passed_q)) && (i < int'(count_q)) && items_q[i].level && before_change[i]) begin
+        accept_rise = 1'b1;
+        accept_rise_place = PLACE_W'(i);
+      end
+    end
+  end
+
   always_comb begin
     items_d = items_q;
     count_d = count_q;
@@ -332,7 +348,12 @@ module mtn_gate_timeline #(
             (carry_q[i] || ((i < 32'(passed_q)) && items_q[i].level));
       end
       carry_d[0] = 1'b0;
-      rise_valid_d = rise_valid_q && keep_first && !time_ge(rise_start_q, change_time_i);
+      if (keep_first && accept_rise) begin
+        rise_valid_d = 1'b1;
+        rise_place_d = COUNT_W'(accept_rise_place);
+      end else begin
+        rise_valid_d = rise_valid_q && keep_first && !time_ge(rise_start_q, change_time_i);
+      end
     end else begin
       if (advance_step) passed_d = passed_q + 1'b1;
       if (pop_two) begin
@@ -365,8 +386,9 @@ module mtn_gate_timeline #(
     end
 
     // In the cycle of an acceptance hold still looks at the items passed
-    // before it, and from the next cycle at the carried levels.
-    hold_passed_d = accept_now ? passed_q : passed_d;
+    // before it and in it, and from the next cycle at the carried levels and
+    // the rise.
+    hold_passed_d = accept_now ? passed_q + COUNT_W'(advance_step) : passed_d;
   end
 
   // QUEUE AND HEAD REGISTERS
@@ -396,6 +418,8 @@ module mtn_gate_timeline #(
       rise_valid_q <= rise_valid_d;
       rise_place_q <= rise_place_d;
       if (step_load) rise_start_q <= step_rise_start_i;
+      else if (accept_now && keep_first && accept_rise)
+        rise_start_q <= items_q[accept_rise_place].start;
       if (step_load) rise_age_q <= 3'd1;
       else if (rise_age_q != 3'd4) rise_age_q <= rise_age_q + 1'b1;
       rise_slack_q <= 35'(step_rise_lead_i) - 35'(hold_advance_i);
@@ -621,10 +645,11 @@ module mtn_gate_timeline #(
                     (carry_q & ((LOOKAHEAD'(1) << passed_q) - 1'b1)) != '0, clk_i, rst_ni)
   `MTN_ASSERT(HoldKeptOverAccept,
               accept_now && hold_next && (rise_valid_d || !rise_valid_q) &&
-                  ((~before_change & ((LOOKAHEAD'(1) << passed_q) - 1'b1)) == '0) |=>
+                  ((~before_change & ((LOOKAHEAD'(1) << hold_passed_d) - 1'b1)) == '0) |=>
                   hold_next || pop || step_load || !enable_i,
               clk_i, rst_ni)
   `MTN_ASSERT_NEVER(RiseBelowPassed, rise_valid_q && (rise_place_q < passed_q), clk_i, rst_ni)
+  `MTN_ASSERT(RiseAgedAtAccept, accept_now && keep_first |-> rise_age_q == 3'd4, clk_i, rst_ni)
   `MTN_ASSERT_NEVER(PushWhenFull, push && !pop && (32'(count_q) == LOOKAHEAD), clk_i, rst_ni)
   `MTN_ASSERT_KNOWN(OpenKnown, open_o, clk_i, rst_ni)
   `MTN_COVER(PopAndPush, pop && push, clk_i, rst_ni)
@@ -632,6 +657,7 @@ module mtn_gate_timeline #(
   `MTN_COVER(AcceptKeepsFirst, accept_now && keep_first, clk_i, rst_ni)
   `MTN_COVER(AcceptCarriesHold, accept_now && (carry_d != '0), clk_i, rst_ni)
   `MTN_COVER(AcceptKeepsRise, accept_now && rise_valid_d, clk_i, rst_ni)
+  `MTN_COVER(AcceptTakesRise, accept_now && keep_first && accept_rise, clk_i, rst_ni)
   `MTN_COVER(StepRiseHolds, rise_valid_q && rise_level && !(head_valid_d && head_d.level), clk_i,
              rst_ni)
 
