@@ -287,8 +287,9 @@ Gates and scheduler
   acceptance to Tc less the old cycle time extension (about 3,250 ns less
   the extension when Tc is at its earliest) lets ``hold`` follow old
   entries that the change removes, and after the acceptance the levels of
-  such entries before Tc stay in ``hold`` until the lookahead has been
-  walked again past them. No test covers this.
+  such entries before Tc that the lookahead holds, passed or not, still
+  count in ``hold`` until the lookahead has been walked again past them.
+  No test covers this.
 * After a time step of about 1.7 x 10^9 s, a change requested right away
   gave a ``remain`` of 1,068,434 ns where the close was 20,593 ns ahead, the
   unsafe direction (``tb_sched`` seed 8, a seed outside CI, not traced).

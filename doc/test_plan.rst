@@ -468,6 +468,30 @@ own, each with a model written from the standard and the specification.
        the point and first in the next cycle, under preemptable and express
        traffic. ``hold`` is checked against the model from the first cycle
        after each step, and in the first 15 ns it may rise up to 6 ns early.
+   * - ``tb_gate_hold_change``
+     - The gate engines of a 1 Gb/s and a 10 Gb/s port alone, with
+       ``HOLD_ADVANCE`` 400 ns and the hold entry behind four entries of 32
+       to 64 ns. Each port takes eleven changes whose acceptance comes from
+       about 80 ns before to 700 ns after a hold rise, alternately with the
+       running list written again on its own origin and with a list of
+       another shape from a later cycle start. ``hold`` is checked in every
+       cycle against a model of the MAC hold rule, one cycle early or late
+       and up to 6 ns early at a rise, and it must rise as often as the
+       model.
+   * - ``tb_gate_hold_step``
+     - The same engines and lists with steps forward and back that land from
+       5,000 ns before a hold rise to the middle of its hold, with that rise
+       one to 300 gate cycles away from the time before the step. Every
+       point lies at least 31 ns before the next entry start, on both list
+       shapes. ``hold`` is checked by the same rule from the first cycle
+       after each step.
+   * - ``tb_gate_change_refused``
+     - Further ``CONFIG_CHANGE`` requests 2 to 320 cycles after one that is
+       taken, pairs two cycles apart, and requests around the acceptance of a
+       list with an entry under 32 ns. Every request made while a change is
+       pending must be counted in ``CONFIG_CHANGE_ERROR`` within two cycles,
+       with the invalid list counted at its acceptance. The pending change,
+       its change time and the other port's count must stay as they were.
    * - ``tb_frer``, ``tb_frer_bridge``, ``tb_frer_full``
      - The replication unit against a model of 802.1CB recovery: random
        loss, duplication and reordering within and beyond the history, rogue
