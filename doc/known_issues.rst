@@ -235,7 +235,10 @@ Gates and scheduler
   the cycle time extension must be below the cycle time, entries must last
   32 ns or more, and a change is accepted 300 cycles after its request.
 * After a step, an entry that starts less than 31 ns after the new time can
-  land up to 11 cycles late, and hold ignores its advance for those cycles.
+  land up to 11 cycles late, and a release entry then ends ``hold`` as
+  late. After a step into the old list of a pending change, ``hold`` does
+  not see a hold level set in the next cycle until the lookahead is
+  rebuilt, for up to about 15 cycles.
 * ``remain`` and ``hold_remain`` are 0 for 8 cycles after a new list takes
   effect and after a step, while the run table read passes its pipeline. A
   run that lasts more than 2^20 - 1 ns past the end of the current entry is
@@ -279,9 +282,14 @@ Gates and scheduler
   rule on stale hold-free windows, so a head copy is neither sent nor
   dropped until the next change (RR-13). A smaller one has the same fault
   the other way.
-* A change accepted while the advanced hold depends on entries beyond the
-  first in the lookahead drops ``hold`` for up to 8 cycles, until the
-  lookahead refills (``tb_sched`` seed 14 on an earlier bench, not traced).
+* Until a change is accepted, the lookahead that drives ``hold`` follows
+  the old list's regular cycles. A ``HOLD_ADVANCE`` that reaches from the
+  acceptance to Tc less the old cycle time extension (about 3,250 ns less
+  the extension when Tc is at its earliest) lets ``hold`` follow old
+  entries that the change removes, and after the acceptance the levels of
+  such entries before Tc that the lookahead holds, passed or not, still
+  count in ``hold`` until the lookahead has been walked again past them.
+  No test covers this.
 * After a time step of about 1.7 x 10^9 s, a change requested right away
   gave a ``remain`` of 1,068,434 ns where the close was 20,593 ns ahead, the
   unsafe direction (``tb_sched`` seed 8, a seed outside CI, not traced).

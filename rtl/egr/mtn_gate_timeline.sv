@@ -48,6 +48,10 @@ module mtn_gate_timeline #(
     input logic [N_GATES-1:0] step_gates_i,
     input logic [EXTRA_W-1:0] step_extra_i,
     input logic step_level_i,
+    input logic step_rise_valid_i,
+    input mtn_gate_pkg::gate_time_t step_rise_start_i,
+    input logic [32:0] step_rise_lead_i,  // ns from the point to the rise
+    input logic [$clog2(LOOKAHEAD)-1:0] step_rise_place_i,
     output logic step_taken_o,
     // read port of the oper banks
     output logic read_valid_o,
@@ -143,6 +147,13 @@ module mtn_gate_timeline #(
   item_t      [LOOKAHEAD-1:0] items_q;
   logic       [  COUNT_W-1:0] count_q;
   logic       [  COUNT_W-1:0] passed_q;  // items already reached by the advanced time
+  logic       [LOOKAHEAD-1:0] carry_q;  // levels of passed items the refill has not reached
+  logic                       rise_valid_q;  // a rise the refill has not reached
+  gate_time_t                 rise_start_q;
+  logic       [  COUNT_W-1:0] rise_place_q;
+  logic       [          2:0] rise_age_q;  // cycles since the step load, up to 4
+  logic       [         34:0] rise_slack_q;  // lead of the rise less the advance, signed
+  logic       [          3:0] rise_near_q;  // slack at most 3, 6, 9 and 12 ns
   item_t                      head_q;
   logic                       head_valid_q;
   gate_time_t                 head_start_q;  // start of the head's cycle
@@ -191,6 +202,7 @@ module mtn_gate_timeline #(
   logic               accept_now;
   logic               keep_first;
   logic [COUNT_W-1:0] inflight;
+  logic [LOOKAHEAD-1:0] before_change;
 
   assign pop = enable_i && !freeze_q && (count_q != '0) && time_ge(clock_i.pred, items_q[0].start);
 
@@ -206,7 +218,10 @@ module mtn_gate_timeline #(
   // A change accepted while a list runs keeps the next item if it is still
   // before the change time. The cycle in progress is only cut at the change
   // time, and the cycles that start later may be extended to it.
-  assign keep_first = head_valid_q && (count_q != '0) && !time_ge(items_q[0].start, change_time_i);
+  for (genvar i = 0; i < LOOKAHEAD; i++) begin : g_before_change
+    assign before_change[i] = !time_ge(items_q[i].start, change_time_i);
+  end
+  assign keep_first = head_valid_q && (count_q != '0) && before_change[0];
 
   // WALKER
   logic       [LENGTH_W-1:0] walk_length;
@@ -264,6 +279,10 @@ module mtn_gate_timeline #(
   item_t [LOOKAHEAD-1:0] items_d;
   logic  [  COUNT_W-1:0] count_d;
   logic  [  COUNT_W-1:0] passed_d;
+  logic  [  COUNT_W-1:0] hold_passed_d;
+  logic  [LOOKAHEAD-1:0] carry_d;
+  logic                  rise_valid_d;
+  logic  [  COUNT_W-1:0] rise_place_d;
   item_t                 head_d;
   logic                  head_valid_d;
   logic                  advance_step;
@@ -272,20 +291,44 @@ module mtn_gate_timeline #(
       advanced_q, items_q[PLACE_W'(passed_q)].start
   );
 
+  // At an acceptance the first item behind the kept one that sets the hold
+  // level, is not yet passed and starts before the change time becomes the
+  // rise, so hold rises on time while the walk refills the queue up to it.
+  logic               accept_rise;
+  logic [PLACE_W-1:0] accept_rise_place;
+  always_comb begin
+    accept_rise = 1'b0;
+    accept_rise_place = '0;
+    for (int i = LOOKAHEAD - 1; i > 0; i--) begin
+      if ((i >= int'(passed_q)) && (i < int'(count_q)) && items_q[i].level && before_change[i]) begin
+        accept_rise = 1'b1;
+        accept_rise_place = PLACE_W'(i);
+      end
+    end
+  end
+
   always_comb begin
     items_d = items_q;
     count_d = count_q;
     passed_d = passed_q;
+    carry_d = carry_q;
+    rise_valid_d = rise_valid_q;
+    rise_place_d = rise_place_q;
     head_d = head_q;
     head_valid_d = head_valid_q;
 
     if (!enable_i) begin
       count_d = '0;
       passed_d = '0;
+      carry_d = '0;
+      rise_valid_d = 1'b0;
       head_valid_d = 1'b0;
     end else if (step_load) begin
       count_d = '0;
       passed_d = '0;
+      carry_d = '0;
+      rise_valid_d = HOLD_OPS && step_rise_valid_i;
+      rise_place_d = COUNT_W'(step_rise_place_i);
       head_valid_d = 1'b1;
       head_d = '0;
       head_d.start = step_cycle_start_i;
@@ -295,8 +338,22 @@ module mtn_gate_timeline #(
       head_d.index = step_index_i;
       head_d.slot = step_slot_i;
     end else if (accept_now) begin
+      // The walk refills the items behind the first one, so the levels of
+      // those already passed are carried until it has passed them again.
+      // Items at or after the change time are walked anew and not carried.
       count_d  = keep_first ? COUNT_W'(1) : '0;
       passed_d = (keep_first && (passed_q != '0)) ? COUNT_W'(1) : '0;
+      for (int unsigned i = 1; i < LOOKAHEAD; i++) begin
+        carry_d[i] = keep_first && before_change[i] &&
+            (carry_q[i] || ((i < 32'(passed_q)) && items_q[i].level));
+      end
+      carry_d[0] = 1'b0;
+      if (keep_first && accept_rise) begin
+        rise_valid_d = 1'b1;
+        rise_place_d = COUNT_W'(accept_rise_place);
+      end else begin
+        rise_valid_d = rise_valid_q && keep_first && !time_ge(rise_start_q, change_time_i);
+      end
     end else begin
       if (advance_step) passed_d = passed_q + 1'b1;
       if (pop_two) begin
@@ -305,18 +362,33 @@ module mtn_gate_timeline #(
         for (int unsigned i = 0; i + 2 < LOOKAHEAD; i++) items_d[i] = items_q[i+2];
         count_d  = count_q - COUNT_W'(2);
         passed_d = (passed_d > COUNT_W'(2)) ? passed_d - COUNT_W'(2) : '0;
+        carry_d  = carry_q >> 2;
+        if (rise_place_q < COUNT_W'(2)) rise_valid_d = 1'b0;
+        else rise_place_d = rise_place_q - COUNT_W'(2);
       end else if (pop) begin
         head_d = items_q[0];
         head_valid_d = 1'b1;
         for (int unsigned i = 0; i + 1 < LOOKAHEAD; i++) items_d[i] = items_q[i+1];
         count_d = count_q - 1'b1;
         if (passed_d != '0) passed_d = passed_d - 1'b1;
+        carry_d = carry_q >> 1;
+        if (rise_place_q == '0) rise_valid_d = 1'b0;
+        else rise_place_d = rise_place_q - 1'b1;
       end
       if (push) begin
         items_d[PLACE_W'(count_d)] = pushed;
         count_d = count_d + 1'b1;
       end
+      for (int unsigned i = 0; i < LOOKAHEAD; i++) begin
+        if (i < 32'(passed_d)) carry_d[i] = 1'b0;
+      end
+      if (rise_place_d < passed_d) rise_valid_d = 1'b0;
     end
+
+    // In the cycle of an acceptance hold still looks at the items passed
+    // before it and in it, and from the next cycle at the carried levels and
+    // the rise.
+    hold_passed_d = accept_now ? passed_q + COUNT_W'(advance_step) : passed_d;
   end
 
   // QUEUE AND HEAD REGISTERS
@@ -325,6 +397,13 @@ module mtn_gate_timeline #(
       items_q       <= '0;
       count_q       <= '0;
       passed_q      <= '0;
+      carry_q       <= '0;
+      rise_valid_q  <= 1'b0;
+      rise_start_q  <= '0;
+      rise_place_q  <= '0;
+      rise_age_q    <= '0;
+      rise_slack_q  <= '0;
+      rise_near_q   <= '0;
       head_q        <= '0;
       head_valid_q  <= 1'b0;
       head_start_q  <= '0;
@@ -335,6 +414,17 @@ module mtn_gate_timeline #(
       items_q      <= items_d;
       count_q      <= count_d;
       passed_q     <= passed_d;
+      carry_q      <= HOLD_OPS ? carry_d : '0;
+      rise_valid_q <= rise_valid_d;
+      rise_place_q <= rise_place_d;
+      if (step_load) rise_start_q <= step_rise_start_i;
+      else if (accept_now && keep_first && accept_rise)
+        rise_start_q <= items_q[accept_rise_place].start;
+      if (step_load) rise_age_q <= 3'd1;
+      else if (rise_age_q != 3'd4) rise_age_q <= rise_age_q + 1'b1;
+      rise_slack_q <= 35'(step_rise_lead_i) - 35'(hold_advance_i);
+      rise_near_q  <= {$signed(rise_slack_q) <= 35'sd12, $signed(rise_slack_q) <= 35'sd9,
+                       $signed(rise_slack_q) <= 35'sd6, $signed(rise_slack_q) <= 35'sd3};
       head_q       <= head_d;
       head_valid_q <= head_valid_d;
       freeze_q     <= step_load;
@@ -492,16 +582,36 @@ module mtn_gate_timeline #(
   logic [N_GATES-1:0] open_next;
   logic               hold_next;
 
+  // The advanced time follows a step only from the fourth cycle after the
+  // load, so until then the rise is judged by its lead from the point. Each
+  // of those cycles adds one cycle and rounds up to whole nanoseconds, so
+  // hold never rises late and at most 4 ns early.
+  logic rise_level;
+  always_comb begin
+    unique case (rise_age_q)
+      3'd1:    rise_level = rise_near_q[1];
+      3'd2:    rise_level = rise_near_q[2];
+      3'd3:    rise_level = rise_near_q[3];
+      default: rise_level = time_ge(advanced_q, rise_start_q);
+    endcase
+    rise_level = step_load ? (HOLD_OPS && step_rise_valid_i && rise_near_q[0]) :
+                             (rise_valid_q && rise_level);
+  end
+
   always_comb begin
     logic ahead_level;
     open_next = !enable_i ? '1 : head_valid_d ? head_d.gates : admin_gates_i;
     // Hold covers every entry that starts before the advanced time, so a
-    // short hold entry is not skipped.
+    // short hold entry is not skipped. The carried levels are read from the
+    // register to keep them off the queue's timing path. A level leaves the
+    // carry one cycle late, when its item is already passed again or is the
+    // head, so the lag does not show.
     ahead_level = 1'b0;
     for (int unsigned i = 0; i < LOOKAHEAD; i++) begin
-      if (i < 32'(passed_d)) ahead_level |= items_d[i].level;
+      if (i < 32'(hold_passed_d)) ahead_level |= items_d[i].level;
     end
-    hold_next = enable_i && ((head_valid_d && head_d.level) || ahead_level);
+    hold_next = enable_i && ((head_valid_d && head_d.level) || ahead_level || rise_level ||
+        ((carry_q != '0) && !step_load));
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -529,10 +639,26 @@ module mtn_gate_timeline #(
   // CHECKS
   `MTN_ASSERT(QueueBounded, 32'(count_q) <= LOOKAHEAD, clk_i, rst_ni)
   `MTN_ASSERT(PassedBounded, passed_q <= count_q, clk_i, rst_ni)
+
+  // carried levels
+  `MTN_ASSERT_NEVER(CarryBelowPassed,
+                    (carry_q & ((LOOKAHEAD'(1) << passed_q) - 1'b1)) != '0, clk_i, rst_ni)
+  `MTN_ASSERT(HoldKeptOverAccept,
+              accept_now && hold_next && (rise_valid_d || !rise_valid_q) &&
+                  ((~before_change & ((LOOKAHEAD'(1) << hold_passed_d) - 1'b1)) == '0) |=>
+                  hold_next || pop || step_load || !enable_i,
+              clk_i, rst_ni)
+  `MTN_ASSERT_NEVER(RiseBelowPassed, rise_valid_q && (rise_place_q < passed_q), clk_i, rst_ni)
+  `MTN_ASSERT(RiseAgedAtAccept, accept_now && keep_first |-> rise_age_q == 3'd4, clk_i, rst_ni)
   `MTN_ASSERT_NEVER(PushWhenFull, push && !pop && (32'(count_q) == LOOKAHEAD), clk_i, rst_ni)
   `MTN_ASSERT_KNOWN(OpenKnown, open_o, clk_i, rst_ni)
   `MTN_COVER(PopAndPush, pop && push, clk_i, rst_ni)
   `MTN_COVER(PopTwo, pop_two, clk_i, rst_ni)
   `MTN_COVER(AcceptKeepsFirst, accept_now && keep_first, clk_i, rst_ni)
+  `MTN_COVER(AcceptCarriesHold, accept_now && (carry_d != '0), clk_i, rst_ni)
+  `MTN_COVER(AcceptKeepsRise, accept_now && rise_valid_d, clk_i, rst_ni)
+  `MTN_COVER(AcceptTakesRise, accept_now && keep_first && accept_rise, clk_i, rst_ni)
+  `MTN_COVER(StepRiseHolds, rise_valid_q && rise_level && !(head_valid_d && head_d.level), clk_i,
+             rst_ni)
 
 endmodule
