@@ -32,6 +32,7 @@ module mtn_mac_count_link #(
   logic                               pending;
   logic                               offer;
   logic                               core_alive;  // core out of reset, line clock
+  logic                               sum_rst_n;
 
   // Hold the sums from the start of a core reset until two line clocks after
   // it ends. The destination drops a transfer that meets its reset or its
@@ -42,6 +43,12 @@ module mtn_mac_count_link #(
       .rst_ni(core_rst_ni),
       .rst_no(core_alive)
   );
+
+  // The sums and the source side of the crossing are cleared only while the
+  // line domain and the core are both in reset. A line reset alone keeps the
+  // increments of frames that ended before it, and the transfer in flight.
+  // Both inputs rise on a line clock edge, so the release is synchronous.
+  assign sum_rst_n = line_rst_ni || core_alive;
 
   assign pending = (sum_q != '0) || (octet_sum_q != '0);
   assign offer = pending && core_alive;
@@ -64,8 +71,8 @@ module mtn_mac_count_link #(
     end
   end
 
-  always_ff @(posedge line_clk_i or negedge line_rst_ni) begin
-    if (!line_rst_ni) begin
+  always_ff @(posedge line_clk_i or negedge sum_rst_n) begin
+    if (!sum_rst_n) begin
       sum_q       <= '0;
       octet_sum_q <= '0;
     end else begin
@@ -79,7 +86,7 @@ module mtn_mac_count_link #(
       .WIDTH(EVENTS * STEP_W + OCTET_SUM_W)
   ) u_sync (
       .src_clk_i  (line_clk_i),
-      .src_rst_ni (line_rst_ni),
+      .src_rst_ni (sum_rst_n),
       .src_valid_i(offer),
       .src_data_i ({sum_q, octet_sum_q}),
       .src_ready_o(send_ready),
@@ -89,6 +96,8 @@ module mtn_mac_count_link #(
       .dst_data_o ({steps_o, octets_o})
   );
 
-  `MTN_ASSERT_NEVER(OctetSumWraps, !send && (octet_sum_d < octet_sum_q), line_clk_i, line_rst_ni)
+  `MTN_ASSERT_NEVER(OctetSumWraps, !send && (octet_sum_d < octet_sum_q), line_clk_i, sum_rst_n)
+  `MTN_ASSERT_NEVER(EventUnderLineReset, !line_rst_ni && ((events_i != '0) || (octets_i != '0)),
+                    line_clk_i, sum_rst_n)
 
 endmodule

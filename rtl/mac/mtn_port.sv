@@ -341,6 +341,21 @@ module mtn_port
   assign {rx_preempt_space, rx_lane_space}   = rx_cross_space;
   assign {rx_preempt_active, rx_lane_active} = rx_cross_active;
 
+  // RX EVENT SOURCES
+  // The received PAUSE and the verify and respond requests are events, so
+  // the rx side of their crossings is cleared only while rx and tx are both
+  // in reset. An rx reset alone still delivers what had arrived before it.
+  logic tx_alive;  // tx out of reset, rx clock
+  logic rx_event_rst_n;
+
+  mtn_reset_sync u_tx_reset (
+      .clk_i (rx_clk_i),
+      .rst_ni(tx_rst_ni),
+      .rst_no(tx_alive)
+  );
+
+  assign rx_event_rst_n = rx_rst_ni || tx_alive;
+
   // RECEIVED PAUSE TO THE TRANSMIT SIDE
   logic        pause_pending_q;
   logic [15:0] pause_pending_quanta_q;
@@ -348,8 +363,8 @@ module mtn_port
   logic        tx_pause_valid;
   logic [15:0] tx_pause_quanta;
 
-  always_ff @(posedge rx_clk_i or negedge rx_rst_ni) begin
-    if (!rx_rst_ni) begin
+  always_ff @(posedge rx_clk_i or negedge rx_event_rst_n) begin
+    if (!rx_event_rst_n) begin
       pause_pending_q        <= 1'b0;
       pause_pending_quanta_q <= '0;
     end else if (pause_valid) begin
@@ -364,7 +379,7 @@ module mtn_port
       .WIDTH(16)
   ) u_pause_sync (
       .src_clk_i  (rx_clk_i),
-      .src_rst_ni (rx_rst_ni),
+      .src_rst_ni (rx_event_rst_n),
       .src_valid_i(pause_pending_q),
       .src_data_i (pause_pending_quanta_q),
       .src_ready_o(pause_send_ready),
@@ -454,7 +469,7 @@ module mtn_port
 
   mtn_pulse_sync u_verify_sync (
       .src_clk_i  (rx_clk_i),
-      .src_rst_ni (rx_rst_ni),
+      .src_rst_ni (rx_event_rst_n),
       .src_pulse_i(rx_merge_verify.verify),
       .dst_clk_i  (tx_clk_i),
       .dst_rst_ni (tx_rst_ni),
@@ -463,7 +478,7 @@ module mtn_port
 
   mtn_pulse_sync u_respond_sync (
       .src_clk_i  (rx_clk_i),
-      .src_rst_ni (rx_rst_ni),
+      .src_rst_ni (rx_event_rst_n),
       .src_pulse_i(rx_merge_verify.respond),
       .dst_clk_i  (tx_clk_i),
       .dst_rst_ni (tx_rst_ni),
