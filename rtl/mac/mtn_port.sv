@@ -341,6 +341,22 @@ module mtn_port
   assign {rx_preempt_space, rx_lane_space}   = rx_cross_space;
   assign {rx_preempt_active, rx_lane_active} = rx_cross_active;
 
+  // RX LEVELS TO OTHER DOMAINS
+  // The fault and in-service decodes can glitch between edges, so every
+  // synchronizer takes them from these flops.
+  logic [1:0] rx_fault_q;  // remote, local
+  logic       rx_lane_active_q;
+
+  always_ff @(posedge rx_clk_i or negedge rx_rst_ni) begin
+    if (!rx_rst_ni) begin
+      rx_fault_q       <= '0;
+      rx_lane_active_q <= 1'b0;
+    end else begin
+      rx_fault_q       <= {rx_remote_fault, rx_local_fault};
+      rx_lane_active_q <= rx_lane_active;
+    end
+  end
+
   // RX EVENT SOURCES
   // The received PAUSE and the verify and respond requests are events, so
   // the rx side of their crossings is cleared only while rx and tx are both
@@ -397,7 +413,7 @@ module mtn_port
   ) u_fault_tx_sync (
       .clk_i (tx_clk_i),
       .rst_ni(tx_rst_ni),
-      .d_i   ({rx_remote_fault, rx_local_fault}),
+      .d_i   (rx_fault_q),
       .q_o   ({tx_remote_fault, tx_local_fault})
   );
 
@@ -582,6 +598,17 @@ module mtn_port
       .paused_o               (tx_paused)
   );
 
+  // The PAUSE time decode can glitch between edges, like the rx levels
+  logic tx_paused_q;
+
+  always_ff @(posedge tx_clk_i or negedge tx_rst_ni) begin
+    if (!tx_rst_ni) begin
+      tx_paused_q <= 1'b0;
+    end else begin
+      tx_paused_q <= tx_paused;
+    end
+  end
+
   mtn_tx_records #(
       .RECORD_DEPTH(RECORD_DEPTH),
       .WRITTEN_W   (TX_WRITTEN_W),
@@ -654,7 +681,7 @@ module mtn_port
   ) u_status_sync (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .d_i   ({tx_paused, rx_lane_active, rx_remote_fault, rx_local_fault}),
+      .d_i   ({tx_paused_q, rx_lane_active_q, rx_fault_q}),
       .q_o   (core_status)
   );
 
