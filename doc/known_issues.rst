@@ -86,10 +86,16 @@ Time and crossings
 
 * The bundled-data synchronizer can lose or repeat the value in flight when
   its source side alone is reset (the last value is always delivered), and
-  drops it when its destination alone is reset. It carries state and time
-  snapshots only, never events.
+  drops it when its destination alone is reset. Where it carries events
+  (MAC counter increments, a received PAUSE time) its source side is reset
+  only together with its destination, so only the destination's loss
+  remains, which the specification gives for a core or tx reset.
 * The pulse synchronizer can lose a pulse, or add one, when one side alone is
-  reset.
+  reset. Its only users, the verify and respond crossings of a port, reset
+  their rx side only together with the tx side. A tx reset alone adds a
+  verify or respond pulse when the rx-side level of that crossing is high.
+  MAC tx ignores it, because it comes at least two tx clocks before the
+  merge settings return from their reset values, but no test covers it.
 * The crossing FIFOs are flop arrays, because the platform has no two-clock
   macro. The lanes keep their depth in one core-side RAM per port and
   direction and cross through 4 (1G) or 8 (10G) words, but the store's rx

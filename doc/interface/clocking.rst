@@ -41,13 +41,25 @@ Domains
 Line clocks may differ from their nominal frequency by up to 100 ppm and
 have no phase relation to the core clock or to each other.
 
-Two register sets break the rule that a domain's logic takes its own reset.
-The port's count of tx records written per lane runs on the tx clock, and
-its count of ``eof`` words written per rx lane runs on the rx clock. Both
-are reset by the core reset, through a reset synchronizer on their own
-clock, so that they keep their value through a reset of their domain and the
-core can tell how many records or frames that reset flushed. Each crosses
-to the core in Gray code through a two-flop synchronizer.
+A few register sets break the rule that a domain's logic takes its own
+reset:
+
+* The port's count of tx records written per lane runs on the tx clock, and
+  its count of ``eof`` words written per rx lane runs on the rx clock. Both
+  are reset by the core reset, through a reset synchronizer on their own
+  clock, so that they keep their value through a reset of their domain and
+  the core can tell how many records or frames that reset flushed. Each
+  crosses to the core in Gray code through a two-flop synchronizer.
+* The counter increments that a line domain has gathered, and the source
+  side of the crossing that carries them to the core, are reset only while
+  the line domain and the core are both in reset.
+* The rx side of the crossings that carry a received PAUSE time and the
+  verify and respond requests to the tx side is reset only while rx and tx
+  are both in reset.
+
+The reset of the last two is the OR of the domain's own reset and the
+other domain's reset synchronized to this clock, so it is released on an
+edge of this clock.
 
 Reset synchronizer
 ------------------
@@ -74,17 +86,25 @@ Crossing wrappers
      - ``dst_valid_o`` three to four destination clocks after the transfer
        starts, and ``src_ready_o`` again two to three source clocks later
    * - ``mtn_sync_2ff``
-     - levels and Gray-coded buses
+     - levels and Gray-coded buses, each bit straight from a flop of the
+       source clock
      - two destination clocks
    * - ``mtn_pulse_sync``
      - single-cycle events
      - two to three destination clocks
 
+A two-flop synchronizer input never comes from a decode, because a decode
+can glitch between source edges and a destination edge can sample the
+glitch. A level that is a decode (a count not zero, the AND of two states)
+is registered in its source clock first, which adds one source clock.
+
 A pulse into ``mtn_pulse_sync`` toggles a level, and the destination makes
 one pulse for each change it sees. Source pulses must be at least two
 destination periods plus one source period apart, or two of them may merge
-into one. A reset of one side alone can lose a pulse in flight or, when the
-source is reset with its level high, make one extra pulse.
+into one. A reset of one side alone can lose a pulse in flight, and makes
+one extra pulse if the source level is high at that reset. The verify and
+respond crossings of a port reset their source side only with both sides,
+so only a tx reset alone can add a pulse there.
 
 ``mtn_bundle_sync`` holds the value of a transfer until the destination has
 acknowledged it, so ``src_ready_o`` is low for one round trip after every
@@ -98,6 +118,10 @@ that describe a state, which a repeated delivery does not change:
 * A source reset can lose the transfer in flight or the first transfer
   after it, or deliver such a value twice. The last value sent is always
   delivered.
+
+Where it carries events (MAC counter increments, a received PAUSE time),
+its source side is reset only while both sides are in reset, so a reset of
+the source domain alone neither loses nor repeats one.
 
 Crossing FIFO
 -------------

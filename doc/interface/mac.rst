@@ -1044,6 +1044,11 @@ Resets
   then. PAUSE time and the deficit idle count restart from zero. A
   preemptable copy that waits between fragments is lost with the others. The
   frame number restarts at 0 and the verify handshake at its start state.
+- An rx or tx reset alone keeps the increments that its domain gathered
+  before the reset, and they are counted as they would have been without
+  it. They are cleared only when the line domain and the core are both in
+  reset. A PAUSE frame, verify mPacket or respond mPacket that
+  ended before an rx reset alone still acts on the tx side.
 - A core reset while a preemptable frame waits between fragments gives that
   frame up with no record and no count. The partner discards the open
   assembly when the next SMD-S arrives.
