@@ -153,6 +153,13 @@ MAC
   the copy may count as a port-reset drop although it left the wire, and
   when the count takes the record but the ring does not, the record reads
   with the sent bit of the record eight before it.
+* An rx reset in the first three or so line clocks after a frame has ended
+  on the wire (``rx_dv`` low, or the terminate column) loses that frame
+  without delivering it or giving it in ``rx_lost_o``, because its last
+  word is still in MAC rx ahead of the lane crossing. From about the second
+  of those clocks the frame has already been counted in ``RX_FRAMES`` and
+  ``RX_OCTETS``. This was seen on both widths in a throw-away bench of the
+  port, and no test of the suite covers it.
 
 Forwarding
 ----------
