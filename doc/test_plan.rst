@@ -368,6 +368,18 @@ Tests
        the programmed gate timeline, with ``LATE`` of at least 2,
        ``TOO_LONG`` of 0 and the invariant of both streams.
      - SR-1, SR-2, AR-1
+   * - ``tb_top_gate_refused``
+     - A second ``CONFIG_CHANGE`` on a 1G port with a valid admin list, 5,
+       100, 290 and 310 cycles after the first, each in its own
+       preparation, and with the admin cycle time changed between the two
+       requests from 100 cycles on. Each must
+       advance ``CONFIG_CHANGE_ERROR`` by one and leave ``CONFIG_PENDING``
+       set, and the first list must take effect at its own Tc with its own
+       oper values and gate states. Then an admin list with a 20 ns entry,
+       requested twice with the second request 294 to 305 cycles after the
+       first. The count must advance by two whichever cycle the second
+       request meets, the acceptance included, and the running list stays.
+     -
 
 The full-size ``tb_perf_*`` runs are long and have their own make target,
 ``make perf``.

@@ -78,4 +78,5 @@ module tb_top;
   `include "tb_top_reset_lanes.svh"
   `include "tb_top_psfp_window.svh"
   `include "tb_top_gate_admin.svh"
+  `include "tb_top_gate_refused.svh"
 endmodule
