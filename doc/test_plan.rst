@@ -380,6 +380,18 @@ Tests
        first. The count must advance by two whichever cycle the second
        request meets, the acceptance included, and the running list stays.
      -
+   * - ``tb_top_mac_counts_reset``
+     - Two frames of 64 to 71 bytes, 12 byte times apart, into a 1G and a
+       10G port, and an rx reset of 50 ns 2, 3, 4, 6 and 30 line periods
+       after the last byte of the second. Two copies back to back out of a
+       1G and a 10G port, and a tx reset of 60 ns 0, 1, 2, 4 and 30 line
+       periods after the partner sampled the last byte or terminate of the
+       second. ``RX_FRAMES`` and ``RX_OCTETS`` must count exactly the
+       frames that were delivered or counted as port-reset drops, and from
+       3 periods on both frames must be one or the other. ``TX_FRAMES`` and
+       ``TX_OCTETS`` must count both copies, which the partner saw whole.
+       No counter moves after the last case.
+     -
 
 The full-size ``tb_perf_*`` runs are long and have their own make target,
 ``make perf``.
