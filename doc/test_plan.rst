@@ -392,6 +392,19 @@ Tests
        ``TX_OCTETS`` must count both copies, which the partner saw whole.
        No counter moves after the last case.
      -
+   * - ``tb_top_hold_change``
+     - A 1G port with the MAC merge active (verification disabled) runs a
+       list of seven entries, all classes open: 9,000 ns, four of 40 ns, a
+       Set-And-Hold-MAC entry and a Set-And-Release-MAC entry of 4,000 ns
+       each, with ``HOLD_ADVANCE`` 400 ns. In its third cycle the same list
+       is requested again on the running origin, so that the acceptance
+       comes 130 ns after the hold has risen. A 1,000-byte preemptable
+       frame is on the wire when that hold rises, express frames run
+       throughout and preemptable frames at line rate follow the
+       acceptance. ``TX_MM_HOLDS`` must count 4 over four cycles, and no
+       SMD-S or SMD-C packet may start from 100 ns after a hold rises until
+       its release entry.
+     -
 
 The full-size ``tb_perf_*`` runs are long and have their own make target,
 ``make perf``.

@@ -11,7 +11,7 @@ TOP_HARNESS_TESTS := tb_top_cell tb_top_egress_rate tb_top_exhaust tb_top_exhaus
 TOP_HARNESS_TESTS += tb_top_gate_long_window
 TOP_HARNESS_TESTS += tb_perf_cyclic
 TOP_HARNESS_TESTS += tb_top_reset_lanes tb_top_psfp_window tb_top_gate_admin
-TOP_HARNESS_TESTS += tb_top_gate_refused tb_top_mac_counts_reset
+TOP_HARNESS_TESTS += tb_top_gate_refused tb_top_mac_counts_reset tb_top_hold_change
 
 HARNESS_TESTS += $(TOP_HARNESS_TESTS)
 $(foreach t,$(TOP_HARNESS_TESTS),$(eval HARNESS_$(t) := dv/top/tb_top))
