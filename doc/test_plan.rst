@@ -368,6 +368,43 @@ Tests
        the programmed gate timeline, with ``LATE`` of at least 2,
        ``TOO_LONG`` of 0 and the invariant of both streams.
      - SR-1, SR-2, AR-1
+   * - ``tb_top_gate_refused``
+     - A second ``CONFIG_CHANGE`` on a 1G port with a valid admin list, 5,
+       100, 290 and 310 cycles after the first, each in its own
+       preparation, and with the admin cycle time changed between the two
+       requests from 100 cycles on. Each must
+       advance ``CONFIG_CHANGE_ERROR`` by one and leave ``CONFIG_PENDING``
+       set, and the first list must take effect at its own Tc with its own
+       oper values and gate states. Then an admin list with a 20 ns entry,
+       requested twice with the second request 294 to 305 cycles after the
+       first. The count must advance by two whichever cycle the second
+       request meets, the acceptance included, and the running list stays.
+     -
+   * - ``tb_top_mac_counts_reset``
+     - Two frames of 64 to 71 bytes, 12 byte times apart, into a 1G and a
+       10G port, and an rx reset of 50 ns 2, 3, 4, 6 and 30 line periods
+       after the last byte of the second. Two copies back to back out of a
+       1G and a 10G port, and a tx reset of 60 ns 0, 1, 2, 4 and 30 line
+       periods after the partner sampled the last byte or terminate of the
+       second. ``RX_FRAMES`` and ``RX_OCTETS`` must count exactly the
+       frames that were delivered or counted as port-reset drops, and from
+       3 periods on both frames must be one or the other. ``TX_FRAMES`` and
+       ``TX_OCTETS`` must count both copies, which the partner saw whole.
+       No counter moves after the last case.
+     -
+   * - ``tb_top_hold_change``
+     - A 1G port with the MAC merge active (verification disabled) runs a
+       list of seven entries, all classes open: 9,000 ns, four of 40 ns, a
+       Set-And-Hold-MAC entry and a Set-And-Release-MAC entry of 4,000 ns
+       each, with ``HOLD_ADVANCE`` 400 ns. In its third cycle the same list
+       is requested again on the running origin, so that the acceptance
+       comes 130 ns after the hold has risen. A 1,000-byte preemptable
+       frame is on the wire when that hold rises, express frames run
+       throughout and preemptable frames at line rate follow the
+       acceptance. ``TX_MM_HOLDS`` must count 4 over four cycles, and no
+       SMD-S or SMD-C packet may start from 100 ns after a hold rises until
+       its release entry.
+     -
 
 The full-size ``tb_perf_*`` runs are long and have their own make target,
 ``make perf``.
