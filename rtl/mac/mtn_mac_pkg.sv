@@ -194,7 +194,7 @@ package mtn_mac_pkg;
   } rx_cross_word_t;
 
   localparam int unsigned RX_SIDE_W = 64;  // side field of a lane word
-  localparam int unsigned EOF_COUNT_W = mtn_pkg::RX_LOST_W - 1;  // eof words per rx lane
+  localparam int unsigned EOF_COUNT_W = mtn_pkg::RX_LOST_W - 1;  // frames ended per rx lane
 
   // Entry of the core-side RAM: a word, or the side field of the word after it
   typedef struct packed {

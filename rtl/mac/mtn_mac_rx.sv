@@ -39,6 +39,9 @@ module mtn_mac_rx
     input  logic                          preempt_ready_i,
     input  logic          [  SPACE_W-1:0] preempt_space_i,
     input  logic                          preempt_active_i,
+    // frames ended per lane (express, preemptable), for the lanes' counts
+    output logic          [          1:0] lane_ended_o,
+    output logic          [          1:0] lane_unended_o,    // ended, then dropped
     // verify and respond mPackets received, one-cycle pulses
     output mm_rx_verify_t                 verify_o,
     // PAUSE received and honoured
@@ -65,6 +68,7 @@ module mtn_mac_rx
     logic [3:0]         last_bytes;
     logic [LEN_W-1:0]   length;      // without FCS
     ts_t                ts;
+    logic               eof_due;     // counted as ended, last word still held
   } frame_end_t;
 
   // FRAME STATE
@@ -248,6 +252,14 @@ module mtn_mac_rx
 
   assign frame_end_push = express_end && in_frame_q;
 
+  frame_end_t end_record;
+  logic       end_eof_due;
+
+  always_comb begin
+    end_record         = frame_end;
+    end_record.eof_due = end_eof_due;
+  end
+
   // Frame counters
   logic                 overflow_event;
   logic [RX_EVENTS-1:0] express_events;
@@ -306,6 +318,7 @@ module mtn_mac_rx
       .lane_space_i (preempt_space_i),
       .lane_active_i(preempt_active_i),
       .verify_o     (verify_o),
+      .lane_ended_o (lane_ended_o[1]),
       .events_o     (merge_events),
       .octets_o     (merge_octets)
   );
@@ -379,7 +392,7 @@ module mtn_mac_rx
       .rst_ni    (rst_ni),
       .flush_i   (flush),
       .wr_valid_i(frame_end_push && !flush),
-      .wr_data_i (frame_end),
+      .wr_data_i (end_record),
       .wr_ready_o(end_ready),
       .rd_valid_o(end_valid),
       .rd_data_o (end_head),
@@ -531,6 +544,45 @@ module mtn_mac_rx
     end
   end
 
+  // ENDED FRAMES
+  // The lane counts a frame as ended in the cycle that it is counted here,
+  // even while its last word is still held, so that an rx reset never loses
+  // a counted frame without the lane giving it as lost. A frame that then
+  // finds no room for its first word takes that back. A flush does not: it
+  // comes with a core reset, which clears the lane's count, and a frame
+  // counted after that clear was lost in the flush.
+  write_mode_e live_mode;  // mode that the live frame's end record will find
+  logic        head_open;
+  logic        head_settles;
+  logic        head_settled_q;
+  logic        head_eof;
+
+  assign live_mode = end_valid ? WAIT : mode_d;
+  assign end_eof_due = frame_end_push && !flush && !drop_q
+      && ((live_mode == STREAM) || ((live_mode == WAIT) && frame_end.deliver));
+
+  assign head_open = end_valid && end_head.eof_due && !head_settled_q;
+  assign head_settles = head_open && (flush || end_pop || (mode_d == DISCARD));
+  assign head_eof = end_valid && lane_valid_o && lane_word_o.eof;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_settled_q <= 1'b0;
+    end else if (flush || end_pop) begin
+      head_settled_q <= 1'b0;
+    end else if (head_settles) begin
+      head_settled_q <= 1'b1;
+    end
+  end
+
+  assign lane_ended_o[0]   = end_eof_due || (lane_valid_o && lane_word_o.eof && !end_valid);
+  assign lane_unended_o[0] = head_settles && !head_eof && !flush;
+  assign lane_unended_o[1] = 1'b0;
+
+  `MTN_ASSERT_NEVER(EofNotDue, head_eof && !end_head.eof_due, clk_i, rst_ni)
+  `MTN_ASSERT_NEVER(EndedTwice, end_eof_due && lane_valid_o && lane_word_o.eof && !end_valid,
+                    clk_i, rst_ni)
+  `MTN_ASSERT_NEVER(EndedMeetsUnended, lane_ended_o[0] && lane_unended_o[0], clk_i, rst_ni)
   `MTN_ASSERT_NEVER(HoldOverflow, hold_push && !flush && !hold_ready, clk_i, rst_ni)
   `MTN_ASSERT_NEVER(EndOverflow, frame_end_push && !flush && !end_ready, clk_i, rst_ni)
   `MTN_ASSERT(HoldCountRange, hold_count <= ($clog2(HOLD_DEPTH) + 1)'(HOLD_DEPTH), clk_i, rst_ni)

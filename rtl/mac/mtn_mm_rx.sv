@@ -34,6 +34,8 @@ module mtn_mm_rx
     input  logic                          lane_active_i,
     // verify and respond mPackets, one-cycle pulses
     output mm_rx_verify_t                 verify_o,
+    // frames ended toward the lane
+    output logic                          lane_ended_o,
     // counter events (assembly, SMD, fragments, and frame classes of lane 1)
     output logic          [RX_EVENTS-1:0] events_o,
     output logic          [         15:0] octets_o
@@ -536,6 +538,40 @@ module mtn_mm_rx
       end
     end
   end
+
+  // ENDED FRAMES
+  // A frame that moves to the tail is ended for the lane in the cycle that
+  // it is counted, while its last word still drains, so that an rx reset
+  // never loses a counted frame without the lane giving it as lost. Frames
+  // cut for room end for the lane with their closing word.
+  logic lane_open_after;  // the lane frame is open and not cut after this cycle
+  logic lane_counted_q;  // ended at its close, eof word still to come
+
+  always_comb begin
+    lane_open_after = open_q && !cut_q;
+    if (flush) begin
+      lane_open_after = 1'b0;
+    end else if (out_valid_q && out_word_q.sof) begin
+      lane_open_after = lane_valid_o;
+    end else if (out_valid_q && (out_word_q.eof || (lane_valid_o && lane_word_o.eof))) begin
+      lane_open_after = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_counted_q <= 1'b0;
+    end else if (flush || (lane_valid_o && lane_word_o.eof)) begin
+      lane_counted_q <= 1'b0;
+    end else if (tail_load && lane_open_after) begin
+      lane_counted_q <= 1'b1;
+    end
+  end
+
+  assign lane_ended_o = (tail_load && lane_open_after)
+      || (lane_valid_o && lane_word_o.eof && !lane_counted_q);
+
+  `MTN_ASSERT_NEVER(ClosedTwice, tail_load && lane_counted_q, clk_i, rst_ni)
 
   // EVENTS
   always_comb begin

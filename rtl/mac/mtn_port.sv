@@ -271,6 +271,8 @@ module mtn_port
   logic                           rx_preempt_ready;
   logic          [RX_SPACE_W-1:0] rx_preempt_space;
   logic                           rx_preempt_active;
+  logic          [           1:0] rx_lane_ended;
+  logic          [           1:0] rx_lane_unended;
   mm_rx_verify_t                  rx_merge_verify;
 
   mtn_mac_rx #(
@@ -300,6 +302,8 @@ module mtn_port
       .preempt_ready_i (rx_preempt_ready),
       .preempt_space_i (rx_preempt_space),
       .preempt_active_i(rx_preempt_active),
+      .lane_ended_o    (rx_lane_ended),
+      .lane_unended_o  (rx_lane_unended),
       .verify_o        (rx_merge_verify),
       .pause_valid_o   (pause_valid),
       .pause_quanta_o  (pause_quanta),
@@ -321,20 +325,22 @@ module mtn_port
   mtn_rx_crossing #(
       .CROSS_DEPTH(RX_FIFO_DEPTH)
   ) u_rx_crossing (
-      .rx_clk_i     (rx_clk_i),
-      .rx_rst_ni    (rx_rst_ni),
-      .lane_valid_i ({rx_preempt_valid, rx_lane_valid}),
-      .lane_word_i  ({rx_preempt_word, rx_lane_word}),
-      .lane_ready_o (rx_cross_ready),
-      .lane_space_o (rx_cross_space),
-      .lane_active_o(rx_cross_active),
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .rx_valid_o   (rx_valid_o),
-      .rx_word_o    (rx_word_o),
-      .rx_ready_i   (rx_ready_i),
-      .rx_flush_o   (rx_flush_o),
-      .rx_lost_o    (rx_lost_o)
+      .rx_clk_i      (rx_clk_i),
+      .rx_rst_ni     (rx_rst_ni),
+      .lane_valid_i  ({rx_preempt_valid, rx_lane_valid}),
+      .lane_word_i   ({rx_preempt_word, rx_lane_word}),
+      .lane_ready_o  (rx_cross_ready),
+      .lane_space_o  (rx_cross_space),
+      .lane_active_o (rx_cross_active),
+      .lane_ended_i  (rx_lane_ended),
+      .lane_unended_i(rx_lane_unended),
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .rx_valid_o    (rx_valid_o),
+      .rx_word_o     (rx_word_o),
+      .rx_ready_i    (rx_ready_i),
+      .rx_flush_o    (rx_flush_o),
+      .rx_lost_o     (rx_lost_o)
   );
 
   assign {rx_preempt_ready, rx_lane_ready}   = rx_cross_ready;

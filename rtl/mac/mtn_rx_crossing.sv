@@ -21,6 +21,8 @@ module mtn_rx_crossing
     output logic       [          1:0]              lane_ready_o,
     output logic       [          1:0][SPACE_W-1:0] lane_space_o,
     output logic       [          1:0]              lane_active_o,
+    input  logic       [          1:0]              lane_ended_i,
+    input  logic       [          1:0]              lane_unended_i,
     // core domain
     input  logic                                    clk_i,
     input  logic                                    rst_ni,
@@ -39,10 +41,10 @@ module mtn_rx_crossing
   logic           [1:0]                  side_valid;
   logic           [1:0][  RX_SIDE_W-1:0] side_word;
   logic           [1:0]                  side_ready;
-  logic           [1:0][EOF_COUNT_W-1:0] eof_written;
+  logic           [1:0][EOF_COUNT_W-1:0] ended;
   logic                                  count_rst_n;
 
-  // EOF WORDS WRITTEN
+  // FRAMES ENDED
   // The count is cleared by the core reset and not by the rx reset, so the
   // core side can tell how many ended frames an rx reset flushed.
   mtn_reset_sync u_count_reset (
@@ -122,34 +124,38 @@ module mtn_rx_crossing
     assign lane_space_o[lane]  = (data_space < side_space) ? data_space : side_space;
     assign lane_active_o[lane] = data_wr_active && side_wr_active;
 
-    // Eof count
-    logic [EOF_COUNT_W-1:0] eof_count_q;
-    logic [EOF_COUNT_W-1:0] eof_gray_q;
-    logic [EOF_COUNT_W-1:0] eof_gray_synced;
+    // Ended count
+    logic [EOF_COUNT_W-1:0] ended_count_q;
+    logic [EOF_COUNT_W-1:0] ended_count_d;
+    logic [EOF_COUNT_W-1:0] ended_gray_q;
+    logic [EOF_COUNT_W-1:0] ended_gray_synced;
+
+    assign ended_count_d = ended_count_q + EOF_COUNT_W'(lane_ended_i[lane])
+        - EOF_COUNT_W'(lane_unended_i[lane]);
 
     always_ff @(posedge rx_clk_i or negedge count_rst_n) begin
       if (!count_rst_n) begin
-        eof_count_q <= '0;
-        eof_gray_q  <= '0;
-      end else if (lane_valid_i[lane] && lane_ready_o[lane] && lane_word_i[lane].eof) begin
-        eof_count_q <= eof_count_q + 1'b1;
-        eof_gray_q  <= (eof_count_q + 1'b1) ^ ((eof_count_q + 1'b1) >> 1);
+        ended_count_q <= '0;
+        ended_gray_q  <= '0;
+      end else begin
+        ended_count_q <= ended_count_d;
+        ended_gray_q  <= ended_count_d ^ (ended_count_d >> 1);
       end
     end
 
     mtn_sync_2ff #(
         .WIDTH(EOF_COUNT_W)
-    ) u_eof_sync (
+    ) u_ended_sync (
         .clk_i (clk_i),
         .rst_ni(rst_ni),
-        .d_i   (eof_gray_q),
-        .q_o   (eof_gray_synced)
+        .d_i   (ended_gray_q),
+        .q_o   (ended_gray_synced)
     );
 
     always_comb begin
-      eof_written[lane][EOF_COUNT_W-1] = eof_gray_synced[EOF_COUNT_W-1];
+      ended[lane][EOF_COUNT_W-1] = ended_gray_synced[EOF_COUNT_W-1];
       for (int bit_index = EOF_COUNT_W - 2; bit_index >= 0; bit_index--) begin
-        eof_written[lane][bit_index] = eof_gray_synced[bit_index] ^ eof_written[lane][bit_index+1];
+        ended[lane][bit_index] = ended_gray_synced[bit_index] ^ ended[lane][bit_index+1];
       end
     end
 
@@ -170,7 +176,7 @@ module mtn_rx_crossing
       .data_ready_o (data_ready),
       .data_active_i(data_active),
       .data_flush_i (data_flush),
-      .eof_written_i(eof_written),
+      .ended_i      (ended),
       .side_valid_i (side_valid),
       .side_i       (side_word),
       .side_ready_o (side_ready),

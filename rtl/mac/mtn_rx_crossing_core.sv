@@ -20,7 +20,7 @@ module mtn_rx_crossing_core
     output logic           [1:0]                  data_ready_o,
     input  logic           [1:0]                  data_active_i,
     input  logic           [1:0]                  data_flush_i,
-    input  logic           [1:0][EOF_COUNT_W-1:0] eof_written_i,
+    input  logic           [1:0][EOF_COUNT_W-1:0] ended_i,
     input  logic           [1:0]                  side_valid_i,
     input  logic           [1:0][  RX_SIDE_W-1:0] side_i,
     output logic           [1:0]                  side_ready_o,
@@ -179,11 +179,11 @@ module mtn_rx_crossing_core
           end
         end
 
-        // Ended frames that the flush took are the eof words written on the
-        // rx side and never moved. The moved count then catches up.
+        // Ended frames that the flush took are those counted on the rx side
+        // whose eof word never moved. The moved count then catches up.
         if (data_flush_i[lane]) begin
-          lost_q[lane]      <= eof_written_i[lane] - eof_moved_q[lane];
-          eof_moved_q[lane] <= eof_written_i[lane];
+          lost_q[lane]      <= ended_i[lane] - eof_moved_q[lane];
+          eof_moved_q[lane] <= ended_i[lane];
         end else begin
           if (flush_now) begin
             lost_q[lane] <= '0;
