@@ -621,13 +621,15 @@ requirements and the plan only, before all of it had landed.
        the data FIFO, and a complete frame behind it, are removed with the
        flush and counted nowhere, although the MAC counted them received.
      - medium
-     - Fixed: each rx lane counts the eof words written into its data FIFO
-       in the rx domain, cleared only by a core reset. At the flush the core
-       side gives the frames written but never moved into the RAM on
-       ``rx_lost_o``, and the store counts them as port-reset drops.
+     - Fixed: each rx lane counts the frames ended toward it in the rx
+       domain, cleared only by a core reset. A frame counted as received is
+       counted there in the same cycle, even while the MAC still holds its
+       last word. At the flush the core side gives the ended frames never
+       moved into the RAM on ``rx_lost_o``, and the store counts them as
+       port-reset drops.
      - ``tb_mac_gmii``, ``tb_mac_xgmii`` (rx reset with seven ended frames
-       behind a held core, and the reset sweeps). The store's use of the
-       count has no bench case.
+       behind a held core, and the reset sweeps), ``tb_top_mac_counts_reset``
+       (rx resets 2 to 30 line periods after a frame's last byte).
    * - LR-4
      - The data and sideband FIFOs of an rx lane flush by separate
        handshakes. A sideband entry moved into the RAM after the cut, or

@@ -153,13 +153,11 @@ MAC
   the copy may count as a port-reset drop although it left the wire, and
   when the count takes the record but the ring does not, the record reads
   with the sent bit of the record eight before it.
-* An rx reset in the first three or so line clocks after a frame has ended
-  on the wire (``rx_dv`` low, or the terminate column) loses that frame
-  without delivering it or giving it in ``rx_lost_o``, because its last
-  word is still in MAC rx ahead of the lane crossing. From about the second
-  of those clocks the frame has already been counted in ``RX_FRAMES`` and
-  ``RX_OCTETS``. This was seen on both widths in a throw-away bench of the
-  port, and no test of the suite covers it.
+* The gathered counter increments and the rx lanes' counts of ended frames
+  are separate flops that an rx reset alone does not clear. An rx reset
+  that lands on the clock edge where MAC rx counts a frame can leave the
+  frame in one of them and not in the other, so it may be counted as
+  received and lost without a port-reset drop, or the reverse.
 
 Forwarding
 ----------

@@ -45,7 +45,7 @@ A few register sets break the rule that a domain's logic takes its own
 reset:
 
 * The port's count of tx records written per lane runs on the tx clock, and
-  its count of ``eof`` words written per rx lane runs on the rx clock. Both
+  its count of frames ended per rx lane runs on the rx clock. Both
   are reset by the core reset, through a reset synchronizer on their own
   clock, so that they keep their value through a reset of their domain and
   the core can tell how many records or frames that reset flushed. Each
@@ -274,16 +274,20 @@ Resets
   so a flush that the two lanes see a cycle apart cannot stop the port.
 * ``rx_flush_o`` also pulses once after every core reset, once the FIFOs
   are back in service.
-* Frames that had ended on the wire can be lost in the flush, in the data
-  FIFO or as the cut frame whose last word had not reached the RAM. Each
-  lane counts the ``eof`` words written into its data FIFO, 4 bits in the
-  rx domain, and the core side counts those that it writes into the RAM.
-  At the lane's flush the difference is the number of ended frames lost,
-  and the core side then takes the rx count as its own. ``rx_lost_o``
-  gives the sum over both lanes in the ``rx_flush_o`` pulse. A cut frame
-  that the core has started is counted by the store as its partial frame,
-  so it is left out of ``rx_lost_o``. The frame still on the wire has no
-  ``eof`` word and is not counted.
+* Frames that had ended can be lost in the flush, in the data FIFO, as the
+  cut frame whose last word had not reached the RAM, or in the MAC before
+  their last word was written. Each lane counts the frames ended toward
+  it, 4 bits in the rx domain, and the core side counts the ``eof`` words
+  that it writes into the RAM. A frame whose last word is still to be
+  written when the MAC counts it is counted in the lane in that same rx
+  cycle, and taken back if the MAC then drops it whole for want of room.
+  Any other frame is counted when its ``eof`` word is written. At the
+  lane's flush the difference is the number of ended frames lost, and the
+  core side then takes the rx count as its own. ``rx_lost_o`` gives the
+  sum over both lanes in the ``rx_flush_o`` pulse. A cut frame that the
+  core has started is counted by the store as its partial frame, so it is
+  left out of ``rx_lost_o``. The frame still on the wire has not been
+  counted by the MAC, and is not counted here.
 * A sideband entry moves into the RAM only while its word is at the head of
   the data FIFO, and the word follows in the next write of the lane. A
   reset that takes the data FIFO out of service between the two leaves the

@@ -77,8 +77,8 @@ Ports
      - pulse when an rx-side reset has flushed the rx lanes
    * - ``rx_lost_o[4:0]``
      - core
-     - in the ``rx_flush_o`` pulse, the frames that had ended on the wire
-       and were lost in the rx lanes, zero in every other cycle
+     - in the ``rx_flush_o`` pulse, the frames that had ended and were lost
+       in the MAC or the rx lanes, zero in every other cycle
    * - ``tx_valid_i[1:0]``, ``tx_word_i[1:0]``, ``tx_ready_o[1:0]``
      - core
      - tx lanes, index 0 express, 1 preemptable. The core-side FIFO takes
@@ -1025,8 +1025,8 @@ Resets
   crossing goes back to the last frame boundary of each lane, and
   ``rx_flush_o`` pulses once in the core domain when it has, so that the
   core drops the partial frame (see Receive lane crossing in the clocking
-  notes). Frames that had ended on the wire but were lost in the lanes are
-  given in ``rx_lost_o`` in the same pulse. On GMII the rest of the
+  notes). Frames that had ended but were lost in the MAC or in the lanes
+  are given in ``rx_lost_o`` in the same pulse. On GMII the rest of the
   interrupted frame counts as one alignment error, unless its first byte
   after the reset is a preamble byte or an SFD or SMD value. Such a tail is
   taken as a new packet and counted by the rules for that packet, because
@@ -1035,6 +1035,16 @@ Resets
   their reset values until the next transfer from the core domain. An open
   MAC merge assembly is dropped and not counted, and the continuation
   fragments of its frame that arrive after the reset count as SMD errors.
+- For an rx reset, a frame has ended at the rx clock edge where the receive
+  MAC counts it. On GMII that is the second edge after the one that samples
+  its last byte. On XGMII it is the first edge after the one that samples
+  its terminate, or the second when the frame started on lane 4 and its
+  terminate is on lane 5, 6 or 7. A reset asserted after that edge finds
+  the frame counted, and a frame that goes to a lane is delivered or
+  counted as lost, although its last word may still be in the MAC (see
+  Receive lane crossing in the clocking notes). A reset asserted before
+  that edge loses the frame uncounted. A preemptable frame ends in the
+  same way with its final fragment.
 - tx reset: the frame on the wire is cut (``tx_en`` falls, or XGMII goes idle)
   and the copies in the tx lanes (core-side FIFO, crossing and sideband) are
   lost, with no tx record. The tx
