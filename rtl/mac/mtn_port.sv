@@ -271,6 +271,8 @@ module mtn_port
   logic                           rx_preempt_ready;
   logic          [RX_SPACE_W-1:0] rx_preempt_space;
   logic                           rx_preempt_active;
+  logic          [           1:0] rx_lane_ended;
+  logic          [           1:0] rx_lane_unended;
   mm_rx_verify_t                  rx_merge_verify;
 
   mtn_mac_rx #(
@@ -300,6 +302,8 @@ module mtn_port
       .preempt_ready_i (rx_preempt_ready),
       .preempt_space_i (rx_preempt_space),
       .preempt_active_i(rx_preempt_active),
+      .lane_ended_o    (rx_lane_ended),
+      .lane_unended_o  (rx_lane_unended),
       .verify_o        (rx_merge_verify),
       .pause_valid_o   (pause_valid),
       .pause_quanta_o  (pause_quanta),
@@ -321,25 +325,58 @@ module mtn_port
   mtn_rx_crossing #(
       .CROSS_DEPTH(RX_FIFO_DEPTH)
   ) u_rx_crossing (
-      .rx_clk_i     (rx_clk_i),
-      .rx_rst_ni    (rx_rst_ni),
-      .lane_valid_i ({rx_preempt_valid, rx_lane_valid}),
-      .lane_word_i  ({rx_preempt_word, rx_lane_word}),
-      .lane_ready_o (rx_cross_ready),
-      .lane_space_o (rx_cross_space),
-      .lane_active_o(rx_cross_active),
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .rx_valid_o   (rx_valid_o),
-      .rx_word_o    (rx_word_o),
-      .rx_ready_i   (rx_ready_i),
-      .rx_flush_o   (rx_flush_o),
-      .rx_lost_o    (rx_lost_o)
+      .rx_clk_i      (rx_clk_i),
+      .rx_rst_ni     (rx_rst_ni),
+      .lane_valid_i  ({rx_preempt_valid, rx_lane_valid}),
+      .lane_word_i   ({rx_preempt_word, rx_lane_word}),
+      .lane_ready_o  (rx_cross_ready),
+      .lane_space_o  (rx_cross_space),
+      .lane_active_o (rx_cross_active),
+      .lane_ended_i  (rx_lane_ended),
+      .lane_unended_i(rx_lane_unended),
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .rx_valid_o    (rx_valid_o),
+      .rx_word_o     (rx_word_o),
+      .rx_ready_i    (rx_ready_i),
+      .rx_flush_o    (rx_flush_o),
+      .rx_lost_o     (rx_lost_o)
   );
 
   assign {rx_preempt_ready, rx_lane_ready}   = rx_cross_ready;
   assign {rx_preempt_space, rx_lane_space}   = rx_cross_space;
   assign {rx_preempt_active, rx_lane_active} = rx_cross_active;
+
+  // RX LEVELS TO OTHER DOMAINS
+  // The fault and in-service decodes can glitch between edges, so every
+  // synchronizer takes them from these flops.
+  logic [1:0] rx_fault_q;  // remote, local
+  logic       rx_lane_active_q;
+
+  always_ff @(posedge rx_clk_i or negedge rx_rst_ni) begin
+    if (!rx_rst_ni) begin
+      rx_fault_q       <= '0;
+      rx_lane_active_q <= 1'b0;
+    end else begin
+      rx_fault_q       <= {rx_remote_fault, rx_local_fault};
+      rx_lane_active_q <= rx_lane_active;
+    end
+  end
+
+  // RX EVENT SOURCES
+  // The received PAUSE and the verify and respond requests are events, so
+  // the rx side of their crossings is cleared only while rx and tx are both
+  // in reset. An rx reset alone still delivers what had arrived before it.
+  logic tx_alive;  // tx out of reset, rx clock
+  logic rx_event_rst_n;
+
+  mtn_reset_sync u_tx_reset (
+      .clk_i (rx_clk_i),
+      .rst_ni(tx_rst_ni),
+      .rst_no(tx_alive)
+  );
+
+  assign rx_event_rst_n = rx_rst_ni || tx_alive;
 
   // RECEIVED PAUSE TO THE TRANSMIT SIDE
   logic        pause_pending_q;
@@ -348,8 +385,8 @@ module mtn_port
   logic        tx_pause_valid;
   logic [15:0] tx_pause_quanta;
 
-  always_ff @(posedge rx_clk_i or negedge rx_rst_ni) begin
-    if (!rx_rst_ni) begin
+  always_ff @(posedge rx_clk_i or negedge rx_event_rst_n) begin
+    if (!rx_event_rst_n) begin
       pause_pending_q        <= 1'b0;
       pause_pending_quanta_q <= '0;
     end else if (pause_valid) begin
@@ -364,7 +401,7 @@ module mtn_port
       .WIDTH(16)
   ) u_pause_sync (
       .src_clk_i  (rx_clk_i),
-      .src_rst_ni (rx_rst_ni),
+      .src_rst_ni (rx_event_rst_n),
       .src_valid_i(pause_pending_q),
       .src_data_i (pause_pending_quanta_q),
       .src_ready_o(pause_send_ready),
@@ -382,7 +419,7 @@ module mtn_port
   ) u_fault_tx_sync (
       .clk_i (tx_clk_i),
       .rst_ni(tx_rst_ni),
-      .d_i   ({rx_remote_fault, rx_local_fault}),
+      .d_i   (rx_fault_q),
       .q_o   ({tx_remote_fault, tx_local_fault})
   );
 
@@ -454,7 +491,7 @@ module mtn_port
 
   mtn_pulse_sync u_verify_sync (
       .src_clk_i  (rx_clk_i),
-      .src_rst_ni (rx_rst_ni),
+      .src_rst_ni (rx_event_rst_n),
       .src_pulse_i(rx_merge_verify.verify),
       .dst_clk_i  (tx_clk_i),
       .dst_rst_ni (tx_rst_ni),
@@ -463,7 +500,7 @@ module mtn_port
 
   mtn_pulse_sync u_respond_sync (
       .src_clk_i  (rx_clk_i),
-      .src_rst_ni (rx_rst_ni),
+      .src_rst_ni (rx_event_rst_n),
       .src_pulse_i(rx_merge_verify.respond),
       .dst_clk_i  (tx_clk_i),
       .dst_rst_ni (tx_rst_ni),
@@ -567,6 +604,17 @@ module mtn_port
       .paused_o               (tx_paused)
   );
 
+  // The PAUSE time decode can glitch between edges, like the rx levels
+  logic tx_paused_q;
+
+  always_ff @(posedge tx_clk_i or negedge tx_rst_ni) begin
+    if (!tx_rst_ni) begin
+      tx_paused_q <= 1'b0;
+    end else begin
+      tx_paused_q <= tx_paused;
+    end
+  end
+
   mtn_tx_records #(
       .RECORD_DEPTH(RECORD_DEPTH),
       .WRITTEN_W   (TX_WRITTEN_W),
@@ -639,7 +687,7 @@ module mtn_port
   ) u_status_sync (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .d_i   ({tx_paused, rx_lane_active, rx_remote_fault, rx_local_fault}),
+      .d_i   ({tx_paused_q, rx_lane_active_q, rx_fault_q}),
       .q_o   (core_status)
   );
 
