@@ -1986,6 +1986,273 @@ module mac_bench #(
     end
   endtask
 
+  // LINE RESETS AFTER ENDED FRAMES
+  // The rx reset is stepped in eighths of a line period, and the tx reset in
+  // quarters, over the first ten line periods after a frame end, so that it
+  // meets the frame's increment on its way to the core at some step.
+  localparam int unsigned STEPS_PER_PERIOD = 8;
+  localparam int unsigned RESET_STEPS = 10 * STEPS_PER_PERIOD;
+  localparam string RX_COUNT_RULE =
+      "a frame that ended before an rx reset and was delivered is counted";
+  localparam string TX_COUNT_RULE =
+      "a tx reset cuts only the frame on the wire, frames sent whole are counted";
+  localparam string ONCE_RULE = "a frame is counted once";
+
+  event        rx_end_sampled;  // rx_dv low (GMII) or a terminate (XGMII) at the pins
+  bit          rx_pin_carrier = 0;
+  event        tx_end_sampled;  // last FCS byte (GMII) or the terminate (XGMII) at the pins
+  bytes_t      tx_pin_packet;  // bytes after the start, preamble included
+  bit          tx_pin_open = 0;
+  int unsigned tx_pin_length = 0;  // GMII packet bytes up to the last FCS byte
+
+  always @(posedge rx_clk) begin
+    if (XGMII) begin
+      for (int lane = 0; lane < 8; lane++)
+      if (xgmii_rxc[lane] && xgmii_rxd[8*lane+:8] == 8'hFD) ->rx_end_sampled;
+    end else begin
+      if (rx_pin_carrier && !gmii_rx_dv) ->rx_end_sampled;
+      rx_pin_carrier = gmii_rx_dv;
+    end
+  end
+
+  always @(posedge tx_clk) begin
+    if (XGMII) begin
+      for (int lane = 0; lane < 8; lane++) begin
+        if (xgmii_txc[lane] && xgmii_txd[8*lane+:8] == 8'hFB) begin
+          tx_pin_packet.delete();
+          tx_pin_open = 1;
+        end else if (xgmii_txc[lane] && xgmii_txd[8*lane+:8] == 8'hFD) begin
+          if (tx_pin_open) ->tx_end_sampled;
+          tx_pin_open = 0;
+        end else if (tx_pin_open && !xgmii_txc[lane]) begin
+          tx_pin_packet.push_back(xgmii_txd[8*lane+:8]);
+        end
+      end
+    end else if (gmii_tx_en) begin
+      tx_pin_packet.push_back(gmii_txd);
+      if (tx_pin_packet.size() == tx_pin_length) ->tx_end_sampled;
+    end else begin
+      tx_pin_packet.delete();
+    end
+  end
+
+  typedef struct {
+    logic [31:0] frames;
+    logic [63:0] octets;
+    logic [31:0] errors;
+  } count_read_t;
+
+  task automatic read_counts(input logic [15:0] frames_address, input logic [15:0] octets_address,
+                             input logic [15:0] errors_address, output count_read_t counts);
+    reg_access(1'b0, frames_address, '0, counts.frames);
+    reg_access(1'b0, octets_address, '0, counts.octets[31:0]);
+    reg_access(1'b0, octets_address + 16'h4, '0, counts.octets[63:32]);
+    reg_access(1'b0, errors_address, '0, counts.errors);
+  endtask
+
+  function automatic string count_range(longint unsigned low, longint unsigned high);
+    return (low == high) ? $sformatf("%0d", low) : $sformatf("%0d to %0d", low, high);
+  endfunction
+
+  task automatic wait_flush(input bit tx_side, input string where);
+    int unsigned cycles;
+    cycles = 0;
+    do begin
+      @(posedge clk);
+      cycles++;
+    end while (!(tx_side ? tx_flush : rx_flush) && cycles < 2000);
+    if (cycles == 2000) fail($sformatf("%s: no %s flush pulse", where, tx_side ? "tx" : "rx"));
+    repeat (60) @(posedge clk);
+  endtask
+
+  // Two frames 12 byte times apart, and an rx reset of 50 ns asserted step
+  // eighths of a line period after the second one has ended at the pins.
+  // The frames are 64 to 71 bytes with FCS, or the second one 100 to 124
+  // bytes when long. With bad_fcs the long frame has a wrong FCS, and it is
+  // long enough to reach the core with eop_error on either width.
+  task automatic rx_reset_after_end(input int unsigned step, input bit long_second,
+                                    input bit bad_fcs);
+    bytes_t          sent              [2];
+    bytes_t          on_wire           [2];
+    bytes_t          last;
+    int              mark;
+    int unsigned     interrupts_before;
+    int unsigned     delivered;
+    int unsigned     delivered_bad;
+    int unsigned     good_sent;
+    longint unsigned want_octets;
+    longint unsigned most_octets;
+    count_read_t     earlier;
+    count_read_t     later;
+    string           where;
+
+    where = $sformatf("rx reset %0.3f line periods after two frames ended",
+                      real'(step) / STEPS_PER_PERIOD);
+    if (bad_fcs) where = {where, ", the second long with a bad FCS"};
+    else if (long_second) where = {where, ", the second long"};
+    wait_rx_sent();
+    rx_loose = 1;
+    rx_loose_good.delete();
+    rx_loose_errors = 0;
+    read_counts(REG_RX_FRAMES, REG_RX_OCTETS, REG_RX_FCS, earlier);
+    interrupts_before = error_interrupts;
+
+    sent[0] = make_frame($urandom_range(60, 67), 16'h0800);
+    sent[1] = make_frame(long_second ? $urandom_range(96, 120) : $urandom_range(60, 67), 16'h0800);
+    foreach (sent[index]) begin
+      on_wire[index] = with_fcs(sent[index]);
+      if (bad_fcs && index == 1) on_wire[index][on_wire[index].size()-1] ^= 8'h01;
+      queue_frame(on_wire[index], mark);
+      queue_gap(12);
+    end
+    repeat (2) @(rx_end_sampled);
+    #(step * LINE_PERIOD / STEPS_PER_PERIOD);
+    rx_rst_n <= 1'b0;
+    #50ns;
+    @(posedge rx_clk) rx_rst_n <= 1'b1;
+    wait_flush(1'b0, where);
+    wait_rx_sent();
+    repeat (100) @(posedge clk);
+
+    // Frames at the core
+    delivered   = 0;
+    good_sent   = bad_fcs ? 1 : 2;
+    want_octets = 0;
+    most_octets = 0;
+    for (int index = 0; index < good_sent; index++) begin
+      most_octets += on_wire[index].size();
+      foreach (rx_loose_good[seen]) begin
+        if (rx_loose_good[seen] == sent[index]) begin
+          delivered++;
+          want_octets += on_wire[index].size();
+        end
+      end
+    end
+    delivered_bad = rx_loose_errors;
+    if (rx_loose_good.size() != delivered || delivered_bad > 2 - good_sent)
+      fail($sformatf("%s: %0d good and %0d bad frames delivered, %0d of them sent", where,
+                     rx_loose_good.size(), delivered_bad, delivered));
+
+    // A frame that the reset kept from the core may or may not have been
+    // counted, since the reset can meet it in the MAC or in the lane.
+    read_counts(REG_RX_FRAMES, REG_RX_OCTETS, REG_RX_FCS, later);
+    if (later.frames - earlier.frames < delivered || later.frames - earlier.frames > good_sent)
+      fail($sformatf("%s: RX_FRAMES advanced by %0d, expected %s (%s)", where,
+                     later.frames - earlier.frames, count_range(delivered, good_sent),
+                     RX_COUNT_RULE));
+    if (later.octets - earlier.octets < want_octets || later.octets - earlier.octets > most_octets)
+      fail($sformatf("%s: RX_OCTETS advanced by %0d, expected %s (%s)", where,
+                     later.octets - earlier.octets, count_range(want_octets, most_octets),
+                     RX_COUNT_RULE));
+    if (later.errors - earlier.errors < delivered_bad ||
+        later.errors - earlier.errors > 2 - good_sent)
+      fail($sformatf("%s: RX_FCS_ERRORS advanced by %0d, expected %s (%s)", where,
+                     later.errors - earlier.errors, count_range(delivered_bad, 2 - good_sent),
+                     RX_COUNT_RULE));
+    if (error_interrupts - interrupts_before != later.errors - earlier.errors)
+      fail($sformatf("%s: %0d error interrupts for %0d FCS errors counted (%s)", where,
+                     error_interrupts - interrupts_before, later.errors - earlier.errors,
+                     "irq_error_o pulses when an error counter advances"));
+
+    // One more frame adds itself alone
+    last = make_frame(100, 16'h0800);
+    queue_frame(with_fcs(last), mark);
+    queue_gap(12);
+    wait_rx_sent();
+    repeat (100) @(posedge clk);
+    if (rx_loose_good.size() != delivered + 1 || rx_loose_good[rx_loose_good.size()-1] != last)
+      fail($sformatf("%s: frame after the reset not delivered", where));
+    earlier = later;
+    read_counts(REG_RX_FRAMES, REG_RX_OCTETS, REG_RX_FCS, later);
+    if (later.frames - earlier.frames != 1 || later.octets - earlier.octets != 104 ||
+        later.errors != earlier.errors)
+      fail($sformatf("%s: a frame after it advanced RX_FRAMES by %0d, RX_OCTETS by %0d and %s (%s)",
+                     where, later.frames - earlier.frames, later.octets - earlier.octets,
+                     $sformatf("RX_FCS_ERRORS by %0d, expected 1, 104 and 0",
+                               later.errors - earlier.errors), ONCE_RULE));
+    rx_loose = 0;
+    rx_loose_good.delete();
+    rx_loose_errors = 0;
+  endtask
+
+  task automatic scenario_rx_reset_after_end();
+    for (int step = 1; step <= RESET_STEPS; step++) begin
+      rx_reset_after_end(step, 1'b0, 1'b0);
+      rx_reset_after_end(step, 1'b1, 1'b0);
+      rx_reset_after_end(step, 1'b1, 1'b1);
+    end
+  endtask
+
+  // Two copies of 64 to 71 bytes with FCS back to back, and a tx reset of
+  // 60 ns asserted step eighths of a line period after the partner has
+  // sampled the second one whole
+  task automatic tx_reset_after_end(input int unsigned step);
+    bytes_t      data;
+    bytes_t      want;
+    bytes_t      packet;
+    int unsigned preamble;
+    count_read_t earlier;
+    count_read_t later;
+    string       where;
+
+    where = $sformatf("tx reset %0.3f line periods after two copies ended",
+                      real'(step) / STEPS_PER_PERIOD);
+    keep_edit = '0;
+    read_counts(REG_TX_FRAMES, REG_TX_OCTETS, REG_TX_UNDERRUN, earlier);
+    data = make_frame($urandom_range(60, 67), 16'h0800);
+    want = with_fcs(data);
+    preamble = XGMII ? 7 : 8;
+    tx_pin_length = preamble + want.size();
+    send_tx(data, keep_edit, 0, 0);
+    send_tx(data, keep_edit, 0, 0);
+    repeat (2) @(tx_end_sampled);
+    packet = tx_pin_packet;
+    if (step > 0) #(step * LINE_PERIOD / STEPS_PER_PERIOD);
+    tx_rst_n <= 1'b0;
+    #60ns;
+    @(posedge tx_clk) tx_rst_n <= 1'b1;
+    if (packet.size() != preamble + want.size() || packet[preamble:packet.size()-1] != want)
+      fail($sformatf("%s: second copy not seen whole before the reset", where));
+    wait_flush(1'b1, where);
+    if (tx_seen.size() == 0 || tx_seen[0].error || tx_seen[0].frame_bytes != want)
+      fail($sformatf("%s: first copy not sent whole", where));
+    tx_seen.delete();
+    records.delete();
+
+    read_counts(REG_TX_FRAMES, REG_TX_OCTETS, REG_TX_UNDERRUN, later);
+    if (later.frames - earlier.frames != 2)
+      fail($sformatf("%s: TX_FRAMES advanced by %0d, expected 2 (%s)", where,
+                     later.frames - earlier.frames, TX_COUNT_RULE));
+    if (later.octets - earlier.octets != 2 * want.size())
+      fail($sformatf("%s: TX_OCTETS advanced by %0d, expected %0d (%s)", where,
+                     later.octets - earlier.octets, 2 * want.size(), TX_COUNT_RULE));
+    if (later.errors != earlier.errors)
+      fail($sformatf("%s: TX_UNDERRUNS advanced by %0d, expected 0 (%s)", where,
+                     later.errors - earlier.errors, TX_COUNT_RULE));
+
+    // One more copy adds itself alone
+    earlier = later;
+    data = make_frame(100, 16'h0800);
+    tx_pin_length = preamble + 104;
+    send_tx(data, keep_edit, 0, 0);
+    @(tx_end_sampled);
+    if (tx_pin_packet[preamble:tx_pin_packet.size()-1] != with_fcs(data))
+      fail($sformatf("%s: copy after the reset not sent whole", where));
+    repeat (100) @(posedge clk);
+    tx_seen.delete();
+    records.delete();
+    read_counts(REG_TX_FRAMES, REG_TX_OCTETS, REG_TX_UNDERRUN, later);
+    if (later.frames - earlier.frames != 1 || later.octets - earlier.octets != 104)
+      fail($sformatf("%s: a copy after it advanced TX_FRAMES by %0d and TX_OCTETS by %0d, %s (%s)",
+                     where, later.frames - earlier.frames, later.octets - earlier.octets,
+                     "expected 1 and 104", ONCE_RULE));
+  endtask
+
+  task automatic scenario_tx_reset_after_end();
+    for (int step = 0; step <= RESET_STEPS; step += 2) tx_reset_after_end(step);
+    tx_pin_length = 0;
+  endtask
+
   task automatic scenario_core_reset_full();
     int unsigned words_during;
     logic [31:0] overflows;
@@ -3015,6 +3282,13 @@ module mac_bench #(
 
     $display("%s: counter clear", NAME);
     scenario_counter_clear();
+
+    // Last, because Verilator stops at the first error, and coverage runs
+    // these benches there
+    $display("%s: rx reset a few line periods after frames ended", NAME);
+    scenario_rx_reset_after_end();
+    $display("%s: tx reset a few line periods after copies ended", NAME);
+    scenario_tx_reset_after_end();
 
     if (errors == 0) $display("PASS %s", NAME);
     else $error("%s: %0d errors", NAME, errors);
