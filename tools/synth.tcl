@@ -126,3 +126,18 @@ foreach clock [all_clocks] {
   report_ends $name [all_registers -clock $name -data_pins] $out_dir
 }
 report_ends outputs [all_outputs] $out_dir
+
+# CLOCK CROSSINGS
+# Every endpoint of a path from one clock to another, with the start of its
+# worst path, one file per pair.
+file mkdir $out_dir/crossings
+foreach launch [all_clocks] {
+  foreach capture [all_clocks] {
+    set from [get_name $launch]
+    set to [get_name $capture]
+    if {$from ne $to} {
+      report_checks -from $launch -to $capture -group_count 1000000 -format end \
+        > $out_dir/crossings/$from.$to.txt
+    }
+  }
+}
