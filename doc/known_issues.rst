@@ -59,13 +59,17 @@ Features not built
   the MAC's share alone exceeds the 2 us target at 1 Gb/s (2.22 us measured
   by ``tb_mac_merge_gmii``), which follows from the standard's larger
   minimum fragment.
-* Timing at the slow corner with every unit in (``make synth``): the drive
-  bridge of this tree meets the core clock by 14 ps on ideal clocks and 287
-  ps by the estimate of the layout, with synthesis aimed at 90% of the
-  period, so its margin is thin. The cell switch of this tree misses (334
-  core endpoints, worst -174 ps on ideal clocks and -35 ps by the
-  estimate), in the port gate remainder units (``hold_limited_o``) and
-  commit admission (-164 ps). See ``doc/timing.rst``.
+* Timing at the slow corner with every unit in (``make synth``), with 40 ps
+  of clock uncertainty and loaded ports: the drive bridge of this tree meets
+  the core clock by 116 ps on ideal clocks and 324 ps by the estimate of the
+  layout, with synthesis aimed at 90% of the period. The cell switch of this
+  tree misses (475 core endpoints, worst -172 ps on ideal clocks and -15 ps
+  by the estimate), in the port gate remainder units (``hold_limited_o``,
+  ``remain_o``) and the meter (-97 ps). See ``doc/timing.rst``.
+* The clock-crossing bounds (one core period on the data path between any
+  two clocks) are met in synthesis by both variants and in OpenROAD's timer
+  on the drive bridge's netlist, but no layout has applied them, so no
+  placed and routed crossing path has been checked against them.
 
 Failing tests
 =============

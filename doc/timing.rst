@@ -31,14 +31,23 @@ policing and replication were in.
 
 Every port bit has a minimum and a maximum delay against the clock of its
 interface, except the resets and the capture inputs, which are asynchronous.
-The clock groups are asynchronous to each other, since every crossing goes
-through a synchronizer or a Gray-coded FIFO. Synthesis is set to build the
-buffer trees of wide nets into the netlist, under a fan-out limit of 24.
+Every input but the clocks is driven by a BUFx2, and every output carries
+1 fF, about one BUFx4f input. Every clock has 40 ps of uncertainty for setup
+and 10 ps for hold. The clocks are asynchronous to each other, and every path
+between two of them is bounded as described under Clock crossings. Synthesis
+is set to build the buffer trees of wide nets into the netlist, under a
+fan-out limit of 24.
+
+Every run before the seventh was made with earlier constraints, which put
+the clocks in asynchronous groups and gave no port loads, driving cells or
+clock uncertainty. The seventh run is the first with the constraints
+described here.
 
 ``make synth`` runs synthesis and prints the figures below. Before the gates,
 policing and replication were in, it took 9 to 16 minutes on 8 cores and up
-to 5 GB of memory. With every unit in, the cell switch takes over an hour and
-11 GB (see the fourth run). The tools and their settings are
+to 5 GB of memory. With every unit in, the cell switch takes 36 minutes and
+9.1 GB on 3 threads, 27 minutes of it for the crossing reports (see the
+seventh run). The tools and their settings are
 described in ``tools/README.rst``.
 
 Method
@@ -56,6 +65,69 @@ Synthesis gives two figures, and we report both:
 Both variants must meet the core clock by both figures. The drive bridge is
 sized to 90% of the core period under the estimate, for the reason given in
 the sixth run, and its slack is reported against the full period.
+
+Clock crossings
+---------------
+
+Every path between two clocks goes through one of the crossing wrappers: the
+two-flop synchronizer, the pulse synchronizer, the bundled-data synchronizer
+and the crossing FIFO. Each of them is correct only while its crossing paths
+are short, so we bound these paths instead of cutting them.
+
+* Every path between two clocks has a maximum delay of one core period
+  (2,778 ps) on the data path alone. The core is the fastest clock, so the
+  bound is at most the faster period of any pair. The few paths between a
+  port's receive and transmit clocks get the same, tighter bound.
+* Hold is not checked between clocks, because their edges have no fixed
+  relation.
+* The reset synchronizers take a reset of any clock at once and release it
+  through their own two stages, so their clear pins have a false path.
+
+The constraints also name the registers of the wrappers, with the same bound
+and the reason why it is enough.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Crossing
+     - Registers named
+     - Why one core period is enough
+   * - Gray pointers and the flush handshake (request, acknowledge and
+       fences) of the crossing FIFO, the request and acknowledge of the
+       bundled-data synchronizer, and the toggle of the pulse synchronizer
+     - Paths into the first stage (``meta_q``) of ``u_*_pointer_sync``,
+       ``u_*_fence_sync``, ``u_request_sync``, ``u_acknowledge_sync`` and
+       ``u_sync``
+     - The skew between the bits of a pointer stays below one period of
+       either clock, so the first stage never samples two pointer changes at
+       once.
+   * - Crossing FIFO words
+     - ``memory_q`` of the rx lanes' ``u_data`` and ``u_side`` and of the tx
+       records' ``u_records`` to the core clock, and of the tx lanes'
+       ``u_words`` and ``u_side`` to the transmit clocks
+     - A word is written on the edge that advances its pointer and is read
+       at least two read cycles after the pointer reaches the synchronizer.
+   * - Bundled data: the rx and tx settings, the counter increments, the
+       pause, generation and merge status, and the time snapshots of every
+       replica
+     - From ``src_data_q`` and ``src_marked_q`` to ``dst_data_q`` and
+       ``dst_valid_q``
+     - The data changes only with its request and is copied at least two
+       destination cycles after the request reaches the synchronizer.
+
+The other synchronizers carry levels or Gray-coded counts, such as the tx
+records' written count, and have the clock-pair bound alone.
+
+Synthesis and OpenROAD's timer read the same file. Neither takes
+``set_max_delay -datapath_only`` or ``set_bus_skew``, so the bound is
+``set_max_delay -ignore_clock_latency`` with ``set_false_path -hold`` between
+each pair of clocks. In both tools a clock group or a false path removes a
+path before any maximum delay can bound it, so the clocks are not put in
+asynchronous groups. Synthesis does not time hold, so the hold false paths
+count only in the layout's timing. ``make synth`` fails when synthesis drops
+a constraint, for example a bound whose list names nothing, and it prints
+every crossing endpoint by clock pair and by the register that starts its
+worst path.
 
 Results
 -------
@@ -1021,6 +1093,140 @@ could reach, so the meter's endpoints may follow from the two worst units.
 The commit admission and the gate units are outside this change. The cell
 switch has not been synthesized with the overflow change.
 
+Seventh run, crossing bounds
+----------------------------
+
+We synthesized the drive bridge with the crossing bounds, the port loads and
+the clock uncertainty (``make synth-drive_bridge SYN_THREADS=3``). It took
+222 s of CPU and 2.6 GB. It has 744,775 cells, of which 178,045 are
+registers, and 224,548 um2. The core clock meets by 324 ps by the estimate
+of the layout, still aimed at 90% of the period, and by 116 ps on ideal
+clocks, with the 40 ps of uncertainty counted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Clock
+     - Endpoints
+     - Failing
+     - Worst slack (ps)
+   * - ``core``
+     - 321,769
+     - 0
+     - 116
+   * - ``gmii_rx0``, ``gmii_rx1``
+     - 11,808 each
+     - 0
+     - 1,720 (``gmii_rx1``)
+   * - ``gmii_tx``
+     - 34,702
+     - 0
+     - 913
+   * - Output ports, all clocks
+     - 138
+     - 0
+     - 665
+
+The endpoints of each clock include the crossing paths that end there, so
+the least slack of ``gmii_tx`` is that of a crossing (913 ps), not of the
+line logic. Every crossing endpoint meets its bound:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Crossing
+     - Endpoints
+     - Worst slack against 2,778 ps
+   * - Gray pointers, flush handshake, requests, acknowledges and pulse
+       toggles into their synchronizers
+     - 236
+     - 2,584
+   * - Other level and Gray-count synchronizers (tx records' written and
+       sent counts, rx end-of-frame counts, ready, hold, congestion and
+       status levels), under the clock-pair bound alone
+     - 76
+     - 2,330
+   * - Crossing FIFO words, tx lanes into ``gmii_tx``
+     - 2,357
+     - 913
+   * - Crossing FIFO words, rx lanes into ``core``
+     - 428
+     - 1,345
+   * - Crossing FIFO words, tx records into ``core``
+     - 12,303
+     - 1,020
+   * - Bundled data, of which 1,144 endpoints are the replicas' time
+       snapshots
+     - 1,798
+     - 1,726
+   * - All crossings
+     - 17,198
+     - 913
+
+Every crossing path either ends at the first stage of a synchronizer or
+starts at a crossing FIFO word or a bundled-data register. The reset
+synchronizers' clear pins are the only ends between two clocks without a
+bound, by their false path. Synthesis applied every constraint of the file.
+
+We also ran OpenROAD's timer (``sta``) by hand on the same netlist, with the
+same slow-corner libraries. It read every line of
+``syn/mtn_drive_bridge.sdc`` without an error or a warning.
+Its lists by register name found 238 synchronizer inputs, 12,512 crossing
+FIFO word registers and 1,800 bundled-data registers. It times the same
+17,198 crossing endpoints as ``max_delay`` paths, all met with at least
+1,241 ps, and finds no hold path between two clocks. The core clock meets by
+554 ps there. Its only failing checks are recovery checks at asynchronous
+set and clear pins, because synthesis leaves the reset nets unbuffered for
+layout. Its ``check_setup`` names the reset and capture inputs, which have
+no input delay, and the first stages of the two capture synchronizers, which
+only the capture inputs reach, as unconstrained.
+
+Cell switch with the crossing bounds
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The same run of the cell switch (``make synth-cell_switch SYN_THREADS=3``)
+took 902 s of CPU and 9.1 GB, and 36 minutes in all, of which the crossing
+reports took 27. It has 2,596,251 cells, of which 593,393 are registers, and
+937,248 um2. The core clock misses by 15 ps by the estimate of the layout
+and by 172 ps on ideal clocks, at 475 endpoints, against 334 endpoints and
+-174 ps with the earlier constraints. The misses are in the same units: 466
+endpoints in the port gate remainder units (``u_remain``, ``remain_o``,
+``hold_remain_o`` and ``hold_limited_o`` from ``elapsed3_q``) and 9 in the
+meter (-97 ps, ``c2_elapsed_q`` to the excess refill). The line clocks meet
+with at least 478 ps (``xgmii_rx1``), and the outputs with 791 ps.
+
+Every one of the 143,954 crossing endpoints meets its bound:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Crossing
+     - Endpoints
+     - Worst slack against 2,778 ps
+   * - Gray pointers, flush handshake, requests, acknowledges and pulse
+       toggles into their synchronizers
+     - 1,204
+     - 2,584
+   * - Other level and Gray-count synchronizers, under the clock-pair bound
+       alone
+     - 388
+     - 2,104
+   * - Crossing FIFO words, tx lanes into ``gmii_tx`` and ``xgmii_tx``
+     - 11,790
+     - 845
+   * - Crossing FIFO words, rx lanes into ``core``
+     - 2,156
+     - 1,098
+   * - Crossing FIFO words, tx records into ``core``
+     - 119,426
+     - 756
+   * - Bundled data, of which 5,720 endpoints are the replicas' time
+       snapshots
+     - 8,990
+     - 1,764
+
+OpenROAD's timer was not run on the cell switch's netlist.
+
 Notes
 -----
 
@@ -1047,9 +1253,10 @@ Notes
 Not run
 -------
 
-* Layout, so no timing after clock tree synthesis and routing. The estimate
-  is known to differ from a layout by a few percent either way.
+* Layout, so no timing after clock tree synthesis and routing, and no check
+  of the crossing bounds on routed wires. The estimate is known to differ
+  from a layout by a few percent either way.
 * Hold timing and the fast corner. Synthesis times setup at one corner only.
 * Equivalence of the netlist with the RTL and a simulation of the netlist.
-* A flat synthesis of the cell switch with the meter's overflow change, and
-  a cell switch that meets the core clock in this tree (see the sixth run).
+* A cell switch that meets the core clock in this tree (see the seventh
+  run), and OpenROAD's timer on its netlist.

@@ -181,8 +181,9 @@ runs check zero loss and every assertion, but their figures are not results.
 ## Measured results
 
 The figures below were measured by the make target named in each row. The
-targets are those of the requirements. The `synth` rows and the
-`tb_perf_linerate_*` rows come from runs before this tree's changes, and the
+targets are those of the requirements. The `synth` row with every module
+kept and the `tb_perf_linerate_*` rows come from runs before this tree's
+changes, the other `synth` rows from this tree, and the
 full-size `tb_perf_tsn_1518` and `tb_perf_tsn_mixed` runs from commit
 da700f1 of this tree. The `test`, `perf-short` and `coverage` rows come
 from the last CI run of this tree (commit 643f549).
@@ -203,10 +204,11 @@ from the last CI run of this tree (commit 643f549).
 | Latency statistics against the model | exact, also across offset steps | exact | `test` (`tb_top_ptp_step`, every top-level test) |
 | Per-stream invariant, frames times copies against copies sent plus drops | exact in every top-level test, buffer exhaustion with replicated copies included | exact | `test` (`tb_top_exhaust`, `tb_top_exhaust_frer`, every top-level test) |
 | Destination-keyed streams with random keys accepted | 1,024 of 1,024 | all | `test` (`tb_top_streams`) |
-| Core clock, worst setup slack at the slow corner, ideal clocks | drive bridge +14 ps on this tree (+287 ps by the estimate of the layout, synthesis aimed at 90% of the period); cell switch -174 ps on this tree (334 endpoints, in the port gate remainder units and commit admission; -35 ps by the estimate) (`doc/timing.rst`) | no negative slack | `synth`, met for the drive bridge, missed for the cell switch |
-| Line clocks, worst setup slack | +849 ps or more | no negative slack | `synth` |
+| Core clock, worst setup slack at the slow corner, ideal clocks, with 40 ps of clock uncertainty and loaded ports | drive bridge +116 ps (+324 ps by the estimate of the layout, synthesis aimed at 90% of the period); cell switch -172 ps (475 endpoints, in the port gate remainder units and the meter; -15 ps by the estimate) (`doc/timing.rst`) | no negative slack | `synth`, met for the drive bridge, missed for the cell switch |
+| Line clocks, worst setup slack | +478 ps or more | no negative slack | `synth` |
+| Clock crossings, worst slack against one core period (2,778 ps) on the data path | drive bridge +913 ps at 17,198 endpoints, cell switch +756 ps at 143,954 endpoints, none failing | no negative slack | `synth` |
 | Size of the cell switch, drive bridge, every module kept | 3,057,283 cells, 714,742 flops and 795 macros; 825,427 cells, 201,041 flops and 173 macros, before the lane crossings moved into RAM | | `synth` (`SYN_HIERARCHY=units`) |
-| Size of the cell switch and the drive bridge on this tree, flat | 2,600,623 cells, 592,069 of them registers, 936,413 um2; 752,609 cells, 178,516 registers, 224,780 um2 (estimate of the layout) | | `synth` |
+| Size of the cell switch and the drive bridge on this tree, flat | 2,596,251 cells, 593,393 of them registers, 937,248 um2; 744,775 cells, 178,045 registers, 224,548 um2 (estimate of the layout) | | `synth` |
 | Line and branch coverage of the RTL (each arm of if, case and ?: is a branch), over `tb_top_smoke` or `tb_bridge_regs` and eleven unit benches | cell switch 93.3% and 88.9%, drive bridge 93.9% and 89.5% | 90% each | `coverage`, lines met, branches missed |
 | `.ci/run` | 220 CPU-minutes and 38.3 minutes on 6 cores; 2 cores not measured | 100 min on 2 cores, 30 min on 8, 180 CPU-minutes | `ci`, missed |
 
