@@ -103,12 +103,13 @@ if (1) begin : tb_top_mac_counts_reset
     forever begin
       wait_tx_line(port);
       if (is_xgmii(port)) begin
-        if (u_h.xgmii_txc[port-N_GMII] != 8'hFF) begin
+        // A terminate on lane 0 comes in a column of control characters only
+        bit terminate = has_terminate(u_h.xgmii_txd[port-N_GMII], u_h.xgmii_txc[port-N_GMII]);
+        if (u_h.xgmii_txc[port-N_GMII] != 8'hFF || terminate) begin
           if (bytes == 0) starts++;
           bytes++;
-          if (starts == 2 && has_terminate(u_h.xgmii_txd[port-N_GMII], u_h.xgmii_txc[port-N_GMII]))
-            return;
-          if (has_terminate(u_h.xgmii_txd[port-N_GMII], u_h.xgmii_txc[port-N_GMII])) bytes = 0;
+          if (starts == 2 && terminate) return;
+          if (terminate) bytes = 0;
         end
       end else if (u_h.gmii_tx_en[port] === 1'b1) begin
         if (bytes == 0) starts++;
