@@ -1096,6 +1096,12 @@ switch has not been synthesized with the overflow change.
 Seventh run, crossing bounds
 ----------------------------
 
+The first runs of this section were made with the new constraints on the
+RTL of commit 7445083, before the gate engine kept the hold through a
+change acceptance and a step and before the MAC counted ended frames in its
+rx lanes. The runs on the RTL with those changes follow at the end of the
+section.
+
 We synthesized the drive bridge with the crossing bounds, the port loads and
 the clock uncertainty (``make synth-drive_bridge SYN_THREADS=3``). It took
 222 s of CPU and 2.6 GB. It has 744,775 cells, of which 178,045 are
@@ -1226,6 +1232,49 @@ Every one of the 143,954 crossing endpoints meets its bound:
      - 1,764
 
 OpenROAD's timer was not run on the cell switch's netlist.
+
+Both variants after the hold and rx count changes
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+We ran ``make synth-drive_bridge SYN_THREADS=3`` and ``make
+synth-cell_switch SYN_THREADS=4`` again on commit cdbe912, which holds the
+gate engine and MAC changes. The commits after it change only tests and
+documents.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Drive bridge
+     - Cell switch
+   * - Cells, registers
+     - 751,839, 178,877
+     - 2,671,458, 597,763
+   * - Area (um2)
+     - 225,531
+     - 945,480
+   * - Core clock by the estimate of the layout
+     - +324 ps
+     - -603 ps
+   * - Core clock on ideal clocks
+     - +134 ps, none failing
+     - -549 ps, 4,470 endpoints failing
+   * - Line clocks, least slack
+     - +894 ps (``gmii_tx``)
+     - +600 ps (``xgmii_rx0``)
+   * - Crossing endpoints, least slack against 2,778 ps
+     - 17,199, +894 ps
+     - 143,954, +559 ps, none failing
+
+The cell switch's worst path is again inside the remainder unit of a port
+gate engine (``elapsed3_q`` to ``hold_limited_o``), whose RTL did not
+change. It now misses by far enough that synthesis gives up the clock as out
+of reach and sizes every path only to the worst miss, so the store (476
+endpoints, -430 ps in the stream gate change check and the meter) and the tx
+tracker fail with it. The changes add 7,064 cells to the drive bridge (two
+ports), and the cell switch grows by 75,207 cells, part of it from that
+sizing. The remainder unit has to be cut into shorter stages before the cell
+switch can meet the core clock.
 
 Notes
 -----
