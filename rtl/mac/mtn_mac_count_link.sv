@@ -97,7 +97,11 @@ module mtn_mac_count_link #(
   );
 
   `MTN_ASSERT_NEVER(OctetSumWraps, !send && (octet_sum_d < octet_sum_q), line_clk_i, sum_rst_n)
-  `MTN_ASSERT_NEVER(EventUnderLineReset, !line_rst_ni && ((events_i != '0) || (octets_i != '0)),
-                    line_clk_i, sum_rst_n)
+  // The sources are cleared by the line reset, so from its second edge on
+  // they give no increment. The first edge is left out because a reset held
+  // from power-up clears them only there.
+  `MTN_ASSERT(EventUnderLineReset,
+              (!line_rst_ni ##1 !line_rst_ni) |-> ((events_i == '0) && (octets_i == '0)),
+              line_clk_i, sum_rst_n)
 
 endmodule
