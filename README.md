@@ -210,7 +210,7 @@ from the last CI run of this tree (commit 643f549).
 | Size of the cell switch, drive bridge, every module kept | 3,057,283 cells, 714,742 flops and 795 macros; 825,427 cells, 201,041 flops and 173 macros, before the lane crossings moved into RAM | | `synth` (`SYN_HIERARCHY=units`) |
 | Size of the cell switch and the drive bridge on this tree, flat | 2,671,458 cells, 597,763 of them registers, 945,480 um2; 751,839 cells, 178,877 registers, 225,531 um2 (estimate of the layout) | | `synth` |
 | Line and branch coverage of the RTL (each arm of if, case and ?: is a branch), over `tb_top_smoke` or `tb_bridge_regs` and eleven unit benches | cell switch 93.3% and 88.9%, drive bridge 93.9% and 89.5% | 90% each | `coverage`, lines met, branches missed |
-| `.ci/run` | 220 CPU-minutes and 38.3 minutes on 6 cores; 2 cores not measured | 100 min on 2 cores, 30 min on 8, 180 CPU-minutes | `ci`, missed |
+| `.ci/run` | 17.2 minutes and 131 CPU-minutes on 8 cores (commit 42f0ecb, clean clone, empty HOME); 2 cores not measured | 100 min on 2 cores, 30 min on 8, 180 CPU-minutes | `ci`, met on 8 cores |
 
 The `tb_perf_linerate_*` runs have gates, preemption and replication off,
 and the `tb_perf_tsn_*` runs have them on. Of the 76 mutants of
