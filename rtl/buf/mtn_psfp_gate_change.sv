@@ -139,19 +139,36 @@ module mtn_psfp_gate_change
   // LIST COPY
   // One entry a cycle: its offset, and whether it lasts the shortest entry,
   // the last entry inside the cycle counted to the cycle end.
-  gate_admin_entry_t        copy_entry;
-  logic              [32:0] copy_next;
-  logic                     copy_inside;
-  logic                     copy_last;
-  logic              [32:0] copy_length;
+  //
+  // The time left in the cycle is formed from the offset alone, beside the
+  // entry read. It tells whether the entry starts inside the cycle, and the
+  // last entry is the one whose interval reaches it. The next offset stays
+  // off the check, and every sum uses the parallel carry of the gate
+  // package, because a plain sum is a ripple chain.
+  gate_admin_entry_t                           copy_entry;
+  logic              [mtn_gate_pkg::ADD_W-1:0] copy_sum;
+  logic              [                   32:0] copy_next;
+  logic                                        copy_inside;
+  logic              [mtn_gate_pkg::ADD_W-1:0] copy_left;  // cycle end less the offset
+  logic              [mtn_gate_pkg::ADD_W-1:0] copy_beyond;  // interval less copy_left
+  logic                                        copy_last;
+  logic                                        copy_short;
 
   assign copy_entry = admin_q[copy_q];
-  assign copy_next   = (offset_q + 33'(copy_entry.interval) >= 33'h1_0000_0000) ? 33'h1_0000_0000 :
-      offset_q + 33'(copy_entry.interval);
-  assign copy_inside = (32'(copy_q) < 32'(length_q)) && (offset_q < 33'(cycle_q));
+  assign copy_sum = mtn_gate_pkg::add_wide(
+      mtn_gate_pkg::ADD_W'(offset_q), mtn_gate_pkg::ADD_W'(copy_entry.interval), 1'b0
+  );
+  assign copy_next = (copy_sum[mtn_gate_pkg::ADD_W-1:32] != '0) ? 33'h1_0000_0000 : 33'(copy_sum);
+  assign copy_left = mtn_gate_pkg::sub_wide(
+      mtn_gate_pkg::ADD_W'(cycle_q), mtn_gate_pkg::ADD_W'(offset_q)
+  );
+  assign copy_inside = (32'(copy_q) < 32'(length_q)) && !copy_left[mtn_gate_pkg::ADD_W-1] &&
+      (copy_left != '0);
+  assign copy_beyond = mtn_gate_pkg::sub_wide(mtn_gate_pkg::ADD_W'(copy_entry.interval), copy_left);
   assign copy_last   = copy_inside &&
-      ((32'(copy_q) + 1 >= 32'(length_q)) || (copy_next >= 33'(cycle_q)));
-  assign copy_length = copy_last ? 33'(cycle_q) - offset_q : 33'(copy_entry.interval);
+      ((32'(copy_q) + 1 >= 32'(length_q)) || !copy_beyond[mtn_gate_pkg::ADD_W-1]);
+  assign copy_short  = copy_inside && (copy_last ? (copy_left < mtn_gate_pkg::ADD_W'(GATE_MIN_NS)) :
+      (copy_entry.interval < 32'(GATE_MIN_NS)));
 
   // ACCEPTANCE DATA
   gate_pending_t pending_data;
@@ -232,7 +249,7 @@ module mtn_psfp_gate_change
               offset: offset_q[32] ? '1 : offset_q[31:0]
           };
           offset_q <= copy_next;
-          if (copy_inside && (copy_length < 33'(GATE_MIN_NS))) short_q <= 1'b1;
+          if (copy_short) short_q <= 1'b1;
           copy_q <= copy_q + 1'b1;
           if (copy_q == ENTRY_W'(GATE_ENTRIES - 1)) state_q <= CHANGE_WRITE;
         end

@@ -417,7 +417,9 @@ module mtn_psfp_gate_engine
   psfp_time_t                                    place_start_q;
 
   assign e1_placed_slot = slots[e1_bank_q];
-  assign e1_earlier = e1_position_q + 33'(e1_placed_slot.cycle);
+  assign e1_earlier = 33'(mtn_gate_pkg::add_wide(
+      mtn_gate_pkg::ADD_W'(e1_position_q), mtn_gate_pkg::ADD_W'(e1_placed_slot.cycle), 1'b0
+  ));
   assign upper_prev = (mtn_pkg::SEC_W - 4)'(mtn_gate_pkg::sub_wide(
       mtn_gate_pkg::ADD_W'(step_point_i.sec[mtn_pkg::SEC_W-1:4]), mtn_gate_pkg::ADD_W'(1)
   ));

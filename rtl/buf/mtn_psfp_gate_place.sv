@@ -112,8 +112,9 @@ module mtn_psfp_gate_place
           if (modulo_done) state_q <= PLACE_REMAIN;
         end
         PLACE_REMAIN: begin
-          position_q <= (behind_q && (modulo_remainder != '0)) ?
-              33'(cycle_q) - 33'(modulo_remainder) : 33'(modulo_remainder);
+          position_q <= (behind_q && (modulo_remainder != '0)) ? 33'(mtn_gate_pkg::sub_wide(
+              mtn_gate_pkg::ADD_W'(cycle_q), mtn_gate_pkg::ADD_W'(modulo_remainder)
+          )) : 33'(modulo_remainder);
           state_q <= PLACE_ENTRY;
         end
         PLACE_ENTRY: begin
