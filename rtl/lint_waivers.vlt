@@ -17,3 +17,8 @@ lint_off -rule UNUSEDSIGNAL -file "*/egr/mtn_read_engine.sv" -match "*rd_word_la
 // gate generation stays zero and is never read.
 lint_off -rule UNUSEDSIGNAL -file "*/egr/mtn_tx_tracker.sv" -match "*close*"
 lint_off -rule UNUSEDSIGNAL -file "*/egr/mtn_tx_overrun.sv" -match "*close*"
+
+// The meter's product trees keep all their carry-save levels in one array,
+// each level read from the one before it. Splitting the array removes the
+// false loop that the whole-array view shows.
+split_var -module "mtn_psfp_meter" -var "tree"

@@ -41,6 +41,7 @@ module mtn_psfp_meter
 );
 
   localparam logic [AGE_W-1:0] AGE_LIMIT = AGE_W'(1) << (AGE_W - 1);
+  localparam int unsigned DIGITS = AGE_W / 2 + 1;
 
   // INIT SWEEP
   logic               sweep_active_q;
@@ -62,6 +63,9 @@ module mtn_psfp_meter
   logic                       c2_valid_q;
   logic         [METER_W-1:0] c2_meter_q;
   logic         [  AGE_W-1:0] c2_elapsed_q;
+  logic         [ DIGITS-1:0] c2_digit_one_q;  // radix-4 digits of the elapsed time
+  logic         [ DIGITS-1:0] c2_digit_two_q;
+  logic         [ DIGITS-1:0] c2_digit_neg_q;
   logic         [    LEN_W:0] c2_length_q;
   logic                       c2_dei_q;
   logic                       c2_forward_q;
@@ -220,13 +224,37 @@ module mtn_psfp_meter
     end
   end
 
+  // RADIX-4 DIGITS
+  // The elapsed time is recoded here, so that stage 2 starts both products
+  // from registered digit selects. A digit is -2 to 2, and the top one is
+  // never negative.
+  logic [2*DIGITS:0] c1_elapsed_wide;  // a zero below bit 0, zeros above
+  logic [DIGITS-1:0] c1_digit_one;
+  logic [DIGITS-1:0] c1_digit_two;
+  logic [DIGITS-1:0] c1_digit_neg;
+
+  assign c1_elapsed_wide = {(2 * DIGITS - AGE_W)'(0), c1_elapsed, 1'b0};
+
+  always_comb begin
+    for (int unsigned digit = 0; digit < DIGITS; digit++) begin
+      c1_digit_neg[digit] = c1_elapsed_wide[2*digit+2];
+      c1_digit_one[digit] = c1_elapsed_wide[2*digit+1] ^ c1_elapsed_wide[2*digit];
+      c1_digit_two[digit] = (c1_elapsed_wide[2*digit+2] && !c1_elapsed_wide[2*digit+1] &&
+                             !c1_elapsed_wide[2*digit]) ||
+          (!c1_elapsed_wide[2*digit+2] && c1_elapsed_wide[2*digit+1] && c1_elapsed_wide[2*digit]);
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    c2_meter_q   <= c1_meter_i;
-    c2_elapsed_q <= c1_elapsed;
-    c2_length_q  <= c1_length_i;
-    c2_dei_q     <= c1_dei_i;
-    c2_forward_q <= c1_forward;
-    c2_stale_q   <= tbl_hit_c1;
+    c2_meter_q     <= c1_meter_i;
+    c2_elapsed_q   <= c1_elapsed;
+    c2_digit_one_q <= c1_digit_one;
+    c2_digit_two_q <= c1_digit_two;
+    c2_digit_neg_q <= c1_digit_neg;
+    c2_length_q    <= c1_length_i;
+    c2_dei_q       <= c1_dei_i;
+    c2_forward_q   <= c1_forward;
+    c2_stale_q     <= tbl_hit_c1;
   end
 
   // STAGE 2: refill amounts and partial sums
@@ -248,6 +276,30 @@ module mtn_psfp_meter
 
   typedef logic [SUM_W-1:0] sum_t;
 
+  // SUMS
+  // Every sum of the two stages goes through the parallel carry of the gate
+  // package, because a plain sum is a ripple chain. Three or four terms first
+  // pass carry-save levels, and the free bit 0 of each carry row takes the
+  // one of a difference.
+  function automatic sum_t add_two(sum_t first, sum_t second, logic carry_in);
+    return SUM_W'(mtn_gate_pkg::add_wide(mtn_gate_pkg::ADD_W'(first), mtn_gate_pkg::ADD_W'(second),
+                                         carry_in));
+  endfunction
+
+  function automatic sum_t add_three(sum_t first, sum_t second, sum_t third, logic low_carry,
+                                     logic carry_in);
+    logic [SUM_W-2:0] majority;
+    majority = (SUM_W - 1)'((first & second) | (first & third) | (second & third));
+    return add_two(first ^ second ^ third, {majority, low_carry}, carry_in);
+  endfunction
+
+  function automatic sum_t add_four(sum_t first, sum_t second, sum_t third, sum_t fourth,
+                                    logic low_carry, logic carry_in);
+    logic [SUM_W-2:0] majority;
+    majority = (SUM_W - 1)'((first & second) | (first & third) | (second & third));
+    return add_three(first ^ second ^ third, {majority, low_carry}, fourth, 1'b0, carry_in);
+  endfunction
+
   function automatic logic [LEAD_W-1:0] leading_one(logic [LEAD_IN_W-1:0] value);
     logic [LEAD_W-1:0] position;
     position = '0;
@@ -267,23 +319,101 @@ module mtn_psfp_meter
     return ((rate != '0) && (elapsed != '0) && (32'(lead_sum) >= REFILL_W)) || product[PRODUCT_W-1];
   endfunction
 
+  // PRODUCT TREES
+  // Each digit adds a row, the rate times 0, 1 or 2, inverted when the digit
+  // is negative, and one more row holds the ones that complete those
+  // negations. Everything is modulo 2^PRODUCT_W. The rows are reduced by
+  // levels of carry-save adders to two, and these are added with the
+  // parallel carry of the gate package, because a plain sum is a ripple chain.
+  localparam int unsigned ROWS = DIGITS + 1;
+
+  function automatic int unsigned rows_after(int unsigned levels);
+    int unsigned count;
+    count = ROWS;
+    for (int unsigned level = 0; level < levels; level++) count = 2 * (count / 3) + count % 3;
+    return count;
+  endfunction
+
+  function automatic int unsigned tree_levels();
+    int unsigned levels;
+    levels = 0;
+    for (int unsigned level = 0; level < ROWS; level++) begin
+      if (rows_after(level) > 2) levels = level + 1;
+    end
+    return levels;
+  endfunction
+
+  localparam int unsigned LEVELS = tree_levels();
+
+  logic  [PRODUCT_W-1:0] negate_row;
+  rate_t                 product_rate[2];  // CIR, EIR
+  logic  [PRODUCT_W-1:0] product     [2];
+  logic  [PRODUCT_W-1:0] tree        [2]              [LEVELS+1][ROWS];
+
+  always_comb begin
+    negate_row = '0;
+    for (int unsigned digit = 0; digit < DIGITS; digit++) begin
+      negate_row[2*digit] = c2_digit_neg_q[digit];
+    end
+  end
+
+  assign product_rate[0] = cfg_rdata.cir;
+  assign product_rate[1] = cfg_rdata.eir;
+
+  for (genvar rate_index = 0; rate_index < 2; rate_index++) begin : g_product
+    for (genvar digit = 0; digit < DIGITS; digit++) begin : g_row
+      logic [RATE_W:0] magnitude;
+      assign magnitude = ({(RATE_W + 1) {c2_digit_one_q[digit]}} & {1'b0, product_rate[rate_index]}) |
+          ({(RATE_W + 1) {c2_digit_two_q[digit]}} & {product_rate[rate_index], 1'b0});
+      assign tree[rate_index][0][digit] =
+          (PRODUCT_W'(magnitude) ^ {PRODUCT_W{c2_digit_neg_q[digit]}}) << (2 * digit);
+    end
+    assign tree[rate_index][0][DIGITS] = negate_row;
+
+    for (genvar level = 0; level < LEVELS; level++) begin : g_level
+      localparam int unsigned COUNT = rows_after(level);
+      localparam int unsigned TRIPLES = COUNT / 3;
+      for (genvar triple = 0; triple < TRIPLES; triple++) begin : g_add
+        logic [PRODUCT_W-1:0] first;
+        logic [PRODUCT_W-1:0] second;
+        logic [PRODUCT_W-1:0] third;
+        assign first = tree[rate_index][level][3*triple];
+        assign second = tree[rate_index][level][3*triple+1];
+        assign third = tree[rate_index][level][3*triple+2];
+        assign tree[rate_index][level+1][2*triple] = first ^ second ^ third;
+        assign tree[rate_index][level+1][2*triple+1] =
+            ((first & second) | (first & third) | (second & third)) << 1;
+      end
+      for (genvar index = 3 * TRIPLES; index < COUNT; index++) begin : g_pass
+        assign tree[rate_index][level+1][index-TRIPLES] = tree[rate_index][level][index];
+      end
+      for (genvar index = rows_after(level + 1); index < ROWS; index++) begin : g_unused
+        assign tree[rate_index][level+1][index] = '0;
+      end
+    end
+
+    assign product[rate_index] = PRODUCT_W'(mtn_gate_pkg::add_wide(
+        mtn_gate_pkg::ADD_W'(tree[rate_index][LEVELS][0]),
+        mtn_gate_pkg::ADD_W'(tree[rate_index][LEVELS][1]),
+        1'b0
+    ));
+  end
+
   meter_state_t                 c2_state;
   logic         [PRODUCT_W-1:0] product_c;
   logic         [PRODUCT_W-1:0] product_e;
   sum_t                         c2_committed;
   sum_t                         c2_excess;
-  sum_t                         c2_both;
   sum_t                         c2_length_tokens;
   sum_t                         c2_cbs_tokens;
   sum_t                         c2_ebs_tokens;
 
   assign c2_state = c2_forward_q ? r4_state_q : state_rdata;
-  assign product_c = PRODUCT_W'(cfg_rdata.cir) * PRODUCT_W'(c2_elapsed_q);
-  assign product_e = PRODUCT_W'(cfg_rdata.eir) * PRODUCT_W'(c2_elapsed_q);
+  assign product_c = product[0];
+  assign product_e = product[1];
 
   assign c2_committed = SUM_W'(c2_state.committed);
   assign c2_excess = SUM_W'(c2_state.excess);
-  assign c2_both = c2_committed + c2_excess;
   assign c2_length_tokens = SUM_W'(c2_length_q) << TOKEN_FRAC_W;
   assign c2_cbs_tokens = SUM_W'(cfg_rdata.cbs) << TOKEN_FRAC_W;
   assign c2_ebs_tokens = SUM_W'(cfg_rdata.ebs) << TOKEN_FRAC_W;
@@ -312,32 +442,36 @@ module mtn_psfp_meter
   end
 
   always_ff @(posedge clk_i) begin
-    c3_meter_q           <= c2_meter_q;
-    c3_yellow_q          <= c2_dei_q && cfg_rdata.color_aware;
-    c3_consume_q         <= c2_consume_i;
-    c3_stale_q           <= c2_stale_q || tbl_hit_c2;
-    c3_coupled_q         <= cfg_rdata.coupled;
-    c3_drop_yellow_q     <= cfg_rdata.drop_yellow;
+    c3_meter_q <= c2_meter_q;
+    c3_yellow_q <= c2_dei_q && cfg_rdata.color_aware;
+    c3_consume_q <= c2_consume_i;
+    c3_stale_q <= c2_stale_q || tbl_hit_c2;
+    c3_coupled_q <= cfg_rdata.coupled;
+    c3_drop_yellow_q <= cfg_rdata.drop_yellow;
     c3_mark_red_enable_q <= cfg_rdata.mark_red_enable;
-    c3_mark_red_q        <= c2_state.mark_red;
-    c3_refill_c_q        <= product_c[REFILL_W-1:0];
-    c3_refill_e_q        <= product_e[REFILL_W-1:0];
-    c3_refill_c_full_q   <= refill_full(cfg_rdata.cir, c2_elapsed_q, product_c);
-    c3_refill_e_full_q   <= refill_full(cfg_rdata.eir, c2_elapsed_q, product_e);
+    c3_mark_red_q <= c2_state.mark_red;
+    c3_refill_c_q <= product_c[REFILL_W-1:0];
+    c3_refill_e_q <= product_e[REFILL_W-1:0];
+    c3_refill_c_full_q <= refill_full(cfg_rdata.cir, c2_elapsed_q, product_c);
+    c3_refill_e_full_q <= refill_full(cfg_rdata.eir, c2_elapsed_q, product_e);
 
-    c3_committed_q       <= c2_committed;
-    c3_excess_q          <= c2_excess;
-    c3_beyond_base_q     <= c2_committed + ~c2_cbs_tokens;
-    c3_c_left_base_q     <= c2_committed - c2_length_tokens;
-    c3_cbs_left_q        <= c2_cbs_tokens - c2_length_tokens;
-    c3_e_over_base_q     <= c2_excess - c2_ebs_tokens;
-    c3_e_left_base_q     <= c2_excess - c2_length_tokens;
-    c3_ebs_left_q        <= c2_ebs_tokens - c2_length_tokens;
-    c3_spill_fill_base_q <= c2_both - c2_cbs_tokens;
-    c3_spill_over_base_q <= c2_both - c2_cbs_tokens - c2_ebs_tokens;
-    c3_spill_left_base_q <= c2_both - c2_cbs_tokens - c2_length_tokens;
-    c3_cbs_tokens_q      <= c2_cbs_tokens;
-    c3_ebs_tokens_q      <= c2_ebs_tokens;
+    c3_committed_q <= c2_committed;
+    c3_excess_q <= c2_excess;
+    c3_beyond_base_q <= add_two(c2_committed, ~c2_cbs_tokens, 1'b0);
+    c3_c_left_base_q <= add_two(c2_committed, ~c2_length_tokens, 1'b1);
+    c3_cbs_left_q <= add_two(c2_cbs_tokens, ~c2_length_tokens, 1'b1);
+    c3_e_over_base_q <= add_two(c2_excess, ~c2_ebs_tokens, 1'b1);
+    c3_e_left_base_q <= add_two(c2_excess, ~c2_length_tokens, 1'b1);
+    c3_ebs_left_q <= add_two(c2_ebs_tokens, ~c2_length_tokens, 1'b1);
+    c3_spill_fill_base_q <= add_three(c2_committed, c2_excess, ~c2_cbs_tokens, 1'b0, 1'b1);
+    c3_spill_over_base_q <= add_four(
+        c2_committed, c2_excess, ~c2_cbs_tokens, ~c2_ebs_tokens, 1'b1, 1'b1
+    );
+    c3_spill_left_base_q <= add_four(
+        c2_committed, c2_excess, ~c2_cbs_tokens, ~c2_length_tokens, 1'b1, 1'b1
+    );
+    c3_cbs_tokens_q <= c2_cbs_tokens;
+    c3_ebs_tokens_q <= c2_ebs_tokens;
   end
 
   // STAGE 3: refill, color and charge
@@ -372,15 +506,15 @@ module mtn_psfp_meter
   assign refill_e = SUM_W'(c3_refill_e_q);
 
   // side-by-side sums
-  assign c_fill = c3_committed_q + refill_c;
-  assign c_beyond = c3_beyond_base_q + refill_c;
-  assign c_fill_left = c3_c_left_base_q + refill_c;
-  assign e_fill = c3_excess_q + refill_e;
-  assign e_over = c3_e_over_base_q + refill_e;
-  assign e_fill_left = c3_e_left_base_q + refill_e;
-  assign e_spill_fill = c3_spill_fill_base_q + refill_e + refill_c;
-  assign e_spill_over = c3_spill_over_base_q + refill_e + refill_c;
-  assign e_spill_left = c3_spill_left_base_q + refill_e + refill_c;
+  assign c_fill = add_two(c3_committed_q, refill_c, 1'b0);
+  assign c_beyond = add_two(c3_beyond_base_q, refill_c, 1'b0);
+  assign c_fill_left = add_two(c3_c_left_base_q, refill_c, 1'b0);
+  assign e_fill = add_two(c3_excess_q, refill_e, 1'b0);
+  assign e_over = add_two(c3_e_over_base_q, refill_e, 1'b0);
+  assign e_fill_left = add_two(c3_e_left_base_q, refill_e, 1'b0);
+  assign e_spill_fill = add_three(c3_spill_fill_base_q, refill_e, refill_c, 1'b0, 1'b0);
+  assign e_spill_over = add_three(c3_spill_over_base_q, refill_e, refill_c, 1'b0, 1'b0);
+  assign e_spill_left = add_three(c3_spill_left_base_q, refill_e, refill_c, 1'b0, 1'b0);
 
   // levels after the refill
   // A full excess refill, or a spill of a full committed refill, leaves the
