@@ -579,6 +579,10 @@ module mtn_psfp_meter
   assign res_drop_o  = r4_drop_q;
 
   `MTN_ASSERT_NEVER(FrameDuringSweep, c1_valid_i && sweep_active_q, clk_i, rst_ni)
+  `MTN_ASSERT(
+      RefillProductExact,
+      c2_valid_q |-> ((product_c == PRODUCT_W'(cfg_rdata.cir) * PRODUCT_W'(c2_elapsed_q)) && (product_e == PRODUCT_W'(cfg_rdata.eir) * PRODUCT_W'(c2_elapsed_q))),
+      clk_i, rst_ni)
   `MTN_ASSERT_NEVER(FramesTooClose, c1_valid_i && c2_valid_q, clk_i, rst_ni)
   `MTN_ASSERT_NEVER(TableReadClash, tbl_read_i && c1_valid_i, clk_i, rst_ni)
   `MTN_ASSERT_NEVER(TableWriteClash, tbl_write_i && !tbl_write_ready_o, clk_i, rst_ni)
