@@ -505,6 +505,16 @@ own, each with a model written from the standard and the specification.
        the point and first in the next cycle, under preemptable and express
        traffic. ``hold`` is checked against the model from the first cycle
        after each step, and in the first 15 ns it may rise up to 6 ns early.
+   * - ``tb_sched_hold_step_change``
+     - Forward steps into the old list of a pending change, commanded 400 ns
+       into a hold entry with ``HOLD_ADVANCE`` 400 ns, that land 150 to 380
+       ns before the hold level is next set. That level comes from a hold
+       entry of a later old cycle well before Tc, or from the new list at Tc
+       with Tc on an old cycle start, inside an old cycle so that the next
+       old entry is left out, inside the extension of the last old cycle,
+       and with the level wrapped into the new list's first entry. ``hold``
+       is checked as in ``tb_sched_hold_step`` and must not rise again
+       before that level.
    * - ``tb_gate_hold_change``
      - The gate engines of a 1 Gb/s and a 10 Gb/s port alone, with
        ``HOLD_ADVANCE`` 400 ns and the hold entry behind four entries of 32

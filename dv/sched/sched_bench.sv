@@ -25,6 +25,7 @@ module sched_bench #(
   localparam int unsigned SCENARIO_HELD_DROP = 9;
   localparam int unsigned SCENARIO_HOLD_ACCEPT = 10;
   localparam int unsigned SCENARIO_HOLD_STEP = 11;
+  localparam int unsigned SCENARIO_HOLD_STEP_CHANGE = 12;
   localparam int unsigned N_LANES = 2 * N_LINE + 1;
   localparam int unsigned N_QENTRIES = 1024;
   localparam int unsigned N_CELLS = 4096;
@@ -496,7 +497,8 @@ module sched_bench #(
   int unsigned hold_samples = 0;
   // Hold is checked after steps too, where the first cycles after a step
   // may rise up to 6 ns early.
-  bit hold_after_step = (SCENARIO == SCENARIO_HOLD_STEP);
+  bit hold_after_step = (SCENARIO == SCENARIO_HOLD_STEP) ||
+      (SCENARIO == SCENARIO_HOLD_STEP_CHANGE);
   localparam longint STEP_EARLY_NS = 15;
 
   function automatic logic level_of(int p, longint t);
@@ -1418,6 +1420,7 @@ module sched_bench #(
       SCENARIO_HELD_DROP: held_drop_run();
       SCENARIO_HOLD_ACCEPT: hold_accept_run();
       SCENARIO_HOLD_STEP: hold_step_run();
+      SCENARIO_HOLD_STEP_CHANGE: hold_step_change_run();
       default: fail("unknown scenario");
     endcase
 

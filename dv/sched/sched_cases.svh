@@ -704,6 +704,148 @@
     drain_open(1_000_000);
   endtask
 
+  // HOLD STEP CHANGE RUN
+  // Forward steps into the old list of a pending change, each commanded
+  // 400 ns into a hold entry and landing 150 to 380 ns before the next time
+  // the hold level is set, so hold must stay high through the step. That
+  // level is set by a hold entry of a later old cycle well before Tc, or by
+  // the new list at Tc: with Tc on an old cycle start, inside an old cycle
+  // so that the old entry after the point is cut, inside the extension of
+  // the last old cycle, and on an old cycle start with a new list whose
+  // first entry takes the wrapped level. Besides the hold checks of every
+  // cycle, hold must not rise again between the command and that level.
+  localparam longint STEP_CHANGE_EXTENSION = 2_000;
+
+  logic [N_LINE-1:0] hold_last = '0;
+  int unsigned hold_rises[N_LINE];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int p = 0; p < N_LINE; p++) if (mm_hold[p] && !hold_last[p]) hold_rises[p]++;
+      hold_last <= mm_hold;
+    end
+  end
+
+  function automatic gate_config_t step_change_list(bit wrapped);
+    gate_config_t list;
+    list = empty_list(0);
+    if (wrapped) begin
+      add_entry(list, 8'hff, 500);
+      add_entry(list, 8'hff, 500, GATE_OP_RELEASE);
+      add_entry(list, 8'hff, 5_500, GATE_OP_HOLD);
+    end else begin
+      add_entry(list, 8'hff, 3_000, GATE_OP_HOLD);
+      add_entry(list, 8'hff, 500, GATE_OP_RELEASE);
+      add_entry(list, 8'hff, 3_000);
+    end
+    close_cycle(list);
+    list.extension = STEP_CHANGE_EXTENSION;
+    return list;
+  endfunction
+
+  // end of the release entry in its cycle
+  function automatic longint release_end(gate_config_t list);
+    longint offset;
+    offset = 0;
+    for (int unsigned i = 0; i < list.length; i++) begin
+      offset += longint'(list.entries[i].interval);
+      if (list.entries[i].op == GATE_OP_RELEASE) return offset;
+    end
+    return offset;
+  endfunction
+
+  // kind 0: the next old cycle, 1: Tc on an old cycle start, 2: an old
+  // entry cut, 3: Tc in the extension, 4: the wrapped level at Tc
+  task automatic hold_step_change_round(int unsigned p, int unsigned kind, longint lead);
+    gate_config_t old_list;
+    gate_config_t new_list;
+    longint cycle_ns;
+    longint start;
+    longint change_at;
+    longint command_at;
+    longint level_at;
+    longint point;
+    int unsigned rises;
+    old_list = gates[p].oper;
+    cycle_ns = old_list.cycle;
+    new_list = step_change_list(kind == 4);
+    // an old cycle start far enough ahead for the request and the lead
+    start = old_list.base + ((master_ns + 26_000 - old_list.base) / cycle_ns + 1) * cycle_ns;
+    case (kind)
+      0: change_at = start + longint'($urandom_range(9, 11)) * cycle_ns;
+      2: change_at = start + release_end(old_list) - 50;
+      3: change_at = start + 1_000;
+      default: change_at = start;
+    endcase
+    new_list.base = change_at;
+    program_list(p, new_list, 1'b1);
+    if (gates[p].change_time != change_at)
+      fail($sformatf("port %0d: change time %0d, asked for %0d", p, gates[p].change_time,
+                     change_at));
+    command_at = start - 2 * cycle_ns + hold_offset(old_list) + 400;
+    if (kind == 0) level_at = command_at - 400 + longint'($urandom_range(1, 3)) * cycle_ns;
+    else level_at = change_at;
+    point = level_at - lead;
+    if (master_ns >= command_at)
+      fail($sformatf("port %0d: step command due at %0d, now %0d", p, command_at, master_ns));
+    wait_until(command_at);
+    if (!mm_hold[p]) fail($sformatf("port %0d: hold low 400 ns into a hold entry", p));
+    rises = hold_rises[p];
+    step_time(point, 1'b1);
+    $display("%s: port %0d stepped to %0d, %0d ns before a hold level, kind %0d, Tc %0d", NAME,
+             p, point, lead, kind, change_at);
+    wait_until(level_at + 250);
+    if (!mm_hold[p] || hold_rises[p] != rises)
+      fail($sformatf(
+           "port %0d: hold %0b at %0d with %0d rises after the step, kind %0d",
+           p,
+           mm_hold[p],
+           master_ns,
+           hold_rises[p] - rises,
+           kind
+           ));
+    while (gates[p].pending) @(posedge clk);
+    wait_ns(2_000);
+  endtask
+
+  task automatic hold_step_change_run();
+    longint lead[4] = '{150, 220, 295, 380};
+    for (int p = 0; p < N_LINE; p++) begin
+      gate_config_t list;
+      set_lanes(p, 8'h0f);
+      preempt_active[p] = 1'b1;
+      frag_k[p] = $urandom_range(0, 3);
+      traffic[p] = 8'hff;
+      set_hold_advance(p, 400);
+      list = step_change_list(1'b0);
+      list.base = master_ns + 10_000;
+      program_list(p, list, 1'b1);
+    end
+    wait_changes();
+    source_on = 1'b1;
+    for (int pass = 0; pass < 2; pass++) begin
+      for (int unsigned kind = 0; kind < 5; kind++) begin
+        for (int p = 0; p < N_LINE; p++) begin
+          hold_step_change_round(p, kind, lead[(2 * pass + kind + p) % 4]);
+        end
+      end
+      // back to the list that the old-list kinds start from, on an old
+      // cycle start, and with no extension before the drain
+      for (int p = 0; p < N_LINE; p++) begin
+        gate_config_t old_list;
+        gate_config_t list;
+        old_list = gates[p].oper;
+        list = step_change_list(1'b0);
+        if (pass == 1) list.extension = 0;
+        list.base = old_list.base +
+            ((master_ns + 10_000 - old_list.base) / old_list.cycle + 1) * old_list.cycle;
+        program_list(p, list, 1'b1);
+      end
+      wait_changes();
+    end
+    drain_open(1_000_000);
+  endtask
+
   // A copy that comes back late again and again waits for a window it
   // cannot use. Forced returns and returns near a step or a change request
   // do not count, and only the windows run, with light express load, is
