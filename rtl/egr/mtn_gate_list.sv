@@ -485,6 +485,7 @@ module mtn_gate_list #(
 
   // STEP PREPARATION
   logic               step_read;
+  logic               step_read_slot;
   logic [INDEX_W-1:0] step_read_index;
   logic               step_divide;
   gate_time_t         step_span;
@@ -508,6 +509,7 @@ module mtn_gate_list #(
       .slot_origin_i     ({slot_q[1].origin, slot_q[0].origin}),
       .slot_cycle_i      (slot_cycle),
       .slot_extension_i  ({slot_q[1].extension, slot_q[0].extension}),
+      .slot_span_i       (slot_span),
       .slot_inside_i     (slot_inside),
       .slot_wrap_i       (slot_wrap),
       .divide_o          (step_divide),
@@ -516,12 +518,13 @@ module mtn_gate_list #(
       .modulo_done_i     (modulo_done),
       .modulo_remainder_i(modulo_remainder),
       .read_valid_o      (step_read),
+      .read_slot_o       (step_read_slot),
       .read_index_o      (step_read_index),
-      .read_offset_i     (bank_rdata[step_slot_q].offset),
-      .read_gates_i      (bank_rdata[step_slot_q].gates),
-      .read_extra_i      (bank_rdata[step_slot_q].extra),
-      .read_explicit_i   (bank_rdata[step_slot_q].explicit_level),
-      .read_level_i      (bank_rdata[step_slot_q].level),
+      .read_offset_i     (bank_rdata[step_read_slot].offset),
+      .read_gates_i      (bank_rdata[step_read_slot].gates),
+      .read_extra_i      (bank_rdata[step_read_slot].extra),
+      .read_explicit_i   (bank_rdata[step_read_slot].explicit_level),
+      .read_level_i      (bank_rdata[step_read_slot].level),
       .step_taken_i      (step_taken),
       .step_busy_o       (step_busy),
       .step_armed_o      (step_armed),
@@ -578,7 +581,7 @@ module mtn_gate_list #(
   // The admin RAM serves the pass first, and an oper read waits for a
   // cycle in which the step search leaves its bank free.
   assign table_wait = sweeping_q || (!tbl_oper_i && (pass_active_q || pass_data_q)) ||
-      (tbl_oper_i && !tbl_write_i && step_read && (step_slot_q == oper_slot)) ||
+      (tbl_oper_i && !tbl_write_i && step_read && (step_read_slot == oper_slot)) ||
       (tbl_oper_i && !tbl_write_i && runs_read && (runs_slot_q == oper_slot));
   assign table_issue = tbl_valid_i && (table_q == TABLE_IDLE) && !table_wait;
   assign table_bank_read = table_issue && tbl_oper_i && !tbl_write_i;
@@ -673,7 +676,7 @@ module mtn_gate_list #(
         bank_en[b]   = 1'b1;
         bank_we[b]   = 1'b1;
         bank_addr[b] = pass_entry_q;
-      end else if (step_read && (step_slot_q == 1'(b))) begin
+      end else if (step_read && (step_read_slot == 1'(b))) begin
         bank_en[b]   = 1'b1;
         bank_addr[b] = step_read_index;
       end else if (runs_read && (runs_slot_q == 1'(b))) begin

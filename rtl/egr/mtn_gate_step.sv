@@ -31,6 +31,7 @@ module mtn_gate_step #(
     input  mtn_gate_pkg::gate_time_t [         1:0]             slot_origin_i,
     input  logic                     [         1:0][      31:0] slot_cycle_i,
     input  logic                     [         1:0][      31:0] slot_extension_i,
+    input  logic                     [         1:0][      32:0] slot_span_i,  // cycle plus extension
     input  logic                     [         1:0][LENGTH_W-1:0] slot_inside_i,
     input  logic                     [         1:0]             slot_wrap_i,
     // modulo unit
@@ -41,6 +42,7 @@ module mtn_gate_step #(
     input  logic                     [        31:0]             modulo_remainder_i,
     // bank reads of the search
     output logic                                                read_valid_o,
+    output logic                                                read_slot_o,
     output logic                     [   INDEX_W-1:0]           read_index_o,
     input  logic                     [        31:0]             read_offset_i,
     input  logic                     [   N_GATES-1:0]           read_gates_i,
@@ -127,33 +129,95 @@ module mtn_gate_step #(
   assign step_armed_o = (step_q == STEP_ARMED);
 
   // RISE SCAN
-  // While armed, the entries after the one at the point are read until one
-  // sets the hold level, within the lookahead and the cycle, or into the
-  // next cycle when no change can end this one. The timeline uses it until
-  // its own lookahead is walked again after the step.
-  logic                scan_active_q;
-  logic                scan_data_q;  // the entry read last cycle arrives
-  logic                scan_wrapped_q;  // reading the next cycle
-  logic [LENGTH_W-1:0] scan_index_q;
-  logic [ PLACE_W-1:0] scan_place_q;
-  logic                scan_read;
-  logic                scan_on;  // the next cycle is of the same list
-  logic [        32:0] rise_offset_q;  // from the cycle start
-  logic [ PLACE_W-1:0] rise_place_q;
-  logic [         2:0] rise_stage_q;
-  time_sum_t           rise_sum_q;
-  gate_time_t          rise_start_q;
-  logic [        32:0] rise_lead_q;
-  logic                rise_valid_q;
+  // While armed, the entries after the one at the point are read in the
+  // order in which the timeline will walk them, until one sets the hold
+  // level. In the old list of a pending change the old cycles run up to Tc
+  // and the new list follows. The timeline uses the rise until its own
+  // lookahead is walked again after the step.
+  localparam int unsigned LEAD_W = 36;
+  localparam logic signed [LEAD_W-1:0] LEAD_FAR = {1'b0, {(LEAD_W - 1) {1'b1}}};
 
-  assign scan_read = (step_q == STEP_ARMED) && scan_active_q && !scan_data_q;
-  assign scan_on = step_new_q || !change_known_i;
+  // Leads are added and compared through the parallel-prefix adder, which
+  // a plain operator would not give.
+  function automatic logic signed [LEAD_W-1:0] lead_add(logic signed [LEAD_W-1:0] a,
+                                                        logic signed [LEAD_W-1:0] b);
+    return LEAD_W'(add_wide(ADD_W'(a), ADD_W'(b), 1'b0));
+  endfunction
+
+  // at or past 2^33 ns, where the scan stops
+  function automatic logic lead_past(logic signed [LEAD_W-1:0] lead);
+    return !lead[LEAD_W-1] && (lead[LEAD_W-2:33] != '0);
+  endfunction
+
+  function automatic logic lead_ge(logic signed [LEAD_W-1:0] a, logic signed [LEAD_W-1:0] b);
+    logic [ADD_W-1:0] difference;
+    difference = sub_wide(ADD_W'(a), ADD_W'(b));
+    return !difference[ADD_W-1];
+  endfunction
+
+  // nanoseconds of 0 to 31 seconds
+  typedef logic [31:0][LEAD_W-1:0] second_table_t;
+  function automatic second_table_t second_table();
+    second_table_t table_ns;
+    for (int unsigned seconds = 0; seconds < 32; seconds++) begin
+      table_ns[seconds] = LEAD_W'(seconds) * LEAD_W'(NS_PER_SEC);
+    end
+    return table_ns;
+  endfunction
+  localparam second_table_t SECOND_NS = second_table();
+
+  typedef enum logic [1:0] {
+    SCAN_IDLE,
+    SCAN_READ,
+    SCAN_DATA,
+    SCAN_JUDGE
+  } scan_e;
+
+  scan_e                      scan_q;
+  logic                       scan_slot_q;
+  logic                       scan_ends_q;  // the scanned list ends at Tc
+  logic                       scan_wrapped_q;  // past the end of a cycle of this list
+  logic                       scan_entry_q;  // an entry was read
+  logic        [LENGTH_W-1:0] scan_index_q;
+  logic        [ PLACE_W-1:0] scan_place_q;
+  logic        [        31:0] scan_offset_q;
+  logic                       scan_level_q;
+  logic                       scan_read;
+
+  // scanned cycle, its leads counted from the point
+  gate_time_t                 cycle_start_q;
+  logic signed [  LEAD_W-1:0] cycle_lead_q;
+  logic signed [  LEAD_W-1:0] next_lead_q;
+  time_sum_t                  next_sum_q;
+  gate_time_t                 next_start_q;
+  logic signed [  LEAD_W-1:0] reach_q;  // end of the cycle with its extension
+  logic signed [  LEAD_W-1:0] room_q;  // Tc less the cycle start
+  logic                       to_change_q;  // the cycle ends at Tc
+  time_diff_t                 change_diff_q;
+  logic                       change_far_q;  // 32 s or more
+  logic        [  LEAD_W-1:0] change_sec_q;
+  logic        [      NS_W:0] change_ns_q;
+  logic signed [  LEAD_W-1:0] change_lead_q;  // Tc less the point, saturated
+
+  logic                       rise_found_q;
+  time_sum_t                  rise_sum_q;
+  logic signed [  LEAD_W-1:0] rise_lead_sum_q;
+  gate_time_t                 rise_start_q;
+  logic        [        32:0] rise_lead_q;
+  logic        [ PLACE_W-1:0] rise_place_q;
+  logic                       rise_valid_q;
+  logic                       read_slot;
+
+  assign scan_read = (step_q == STEP_ARMED) && (scan_q == SCAN_READ) &&
+      (scan_index_q < slot_inside_i[scan_slot_q]);
+  assign read_slot = (step_q == STEP_ARMED) ? scan_slot_q : step_slot_q;
 
   // bank reads of the search and the scan
   assign read_valid_o = (step_q == STEP_SEARCH && step_low_q != step_high_q) ||
       (step_q == STEP_FETCH) || scan_read;
   assign read_index_o = scan_read ? INDEX_W'(scan_index_q) : (step_q == STEP_FETCH) ? step_low_q :
       INDEX_W'((32'(step_low_q) + 32'(step_high_q) + 1) >> 1);
+  assign read_slot_o = read_slot;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -311,69 +375,148 @@ module mtn_gate_step #(
     end
   end
 
-  // scan and rise
+  // CYCLE TERMS
+  // Formed every cycle from the scanned cycle, which changes at most once
+  // in three cycles, so each is settled when the scan next judges an entry.
+  // The first cycle is loaded while the search runs.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      scan_active_q  <= 1'b0;
-      scan_data_q    <= 1'b0;
+      next_lead_q   <= '0;
+      next_sum_q    <= '0;
+      next_start_q  <= '0;
+      reach_q       <= '0;
+      room_q        <= '0;
+      to_change_q   <= 1'b0;
+      change_diff_q <= '0;
+      change_far_q  <= 1'b0;
+      change_sec_q  <= '0;
+      change_ns_q   <= '0;
+      change_lead_q <= '0;
+    end else begin
+      next_lead_q <= lead_add(cycle_lead_q, LEAD_W'(slot_cycle_i[scan_slot_q]));
+      next_sum_q <= time_sum(cycle_start_q, 33'(slot_cycle_i[scan_slot_q]));
+      next_start_q <= time_carry(next_sum_q);
+      reach_q <= lead_add(cycle_lead_q, LEAD_W'(slot_span_i[scan_slot_q]));
+      room_q <= LEAD_W'(sub_wide(ADD_W'(change_lead_q), ADD_W'(cycle_lead_q)));
+      to_change_q <= scan_ends_q && lead_ge(reach_q, change_lead_q);
+      change_diff_q <= time_diff(change_time_i, clock_i.step_point);
+      change_far_q <= (change_diff_q.sec[SEC_W-1:5] != '0);
+      change_sec_q <= SECOND_NS[change_diff_q.sec[4:0]];
+      change_ns_q <= change_diff_q.ns;
+      change_lead_q <= change_far_q ? LEAD_FAR : LEAD_W'(add_wide(
+          ADD_W'(change_sec_q), ADD_W'($signed(change_ns_q)), 1'b0
+      ));
+    end
+  end
+
+  // SCAN
+  // An old entry at or after Tc is not walked, so it takes no place.
+  logic scan_cut;
+  logic scan_pushed;
+  logic scan_cycle_end;
+  assign scan_cut = scan_entry_q && scan_ends_q && lead_ge(LEAD_W'(scan_offset_q), room_q);
+  assign scan_pushed = scan_entry_q && !scan_cut;
+  assign scan_cycle_end = !scan_pushed || (scan_index_q + 1'b1 >= slot_inside_i[scan_slot_q]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scan_q         <= SCAN_IDLE;
+      scan_slot_q    <= 1'b0;
+      scan_ends_q    <= 1'b0;
       scan_wrapped_q <= 1'b0;
+      scan_entry_q   <= 1'b0;
       scan_index_q   <= '0;
       scan_place_q   <= '0;
-      rise_offset_q  <= '0;
+      scan_offset_q  <= '0;
+      scan_level_q   <= 1'b0;
+      cycle_start_q  <= '0;
+      cycle_lead_q   <= '0;
+      rise_found_q   <= 1'b0;
       rise_place_q   <= '0;
-      rise_stage_q   <= '0;
-      rise_sum_q     <= '0;
-      rise_start_q   <= '0;
-      rise_lead_q    <= '0;
-      rise_valid_q   <= 1'b0;
-    end else if (!enable_i || (step_q != STEP_ARMED && step_q != STEP_LOAD)) begin
-      scan_active_q <= 1'b0;
-      scan_data_q   <= 1'b0;
-      rise_stage_q  <= '0;
-      rise_valid_q  <= 1'b0;
-    end else if (step_q == STEP_LOAD) begin
-      scan_active_q  <= (32'(step_low_q) + 1 < 32'(slot_inside_i[step_slot_q])) || scan_on;
-      scan_data_q    <= 1'b0;
-      scan_wrapped_q <= (32'(step_low_q) + 1 >= 32'(slot_inside_i[step_slot_q]));
-      scan_index_q   <= (32'(step_low_q) + 1 < 32'(slot_inside_i[step_slot_q])) ?
-          LENGTH_W'(step_low_q) + 1'b1 : '0;
-      scan_place_q   <= '0;
-      rise_stage_q   <= '0;
-      rise_valid_q   <= 1'b0;
+    end else if (!enable_i || (step_q != STEP_ARMED)) begin
+      scan_q       <= SCAN_IDLE;
+      rise_found_q <= 1'b0;
+      if (step_q == STEP_SEARCH || step_q == STEP_COMPARE || step_q == STEP_FETCH ||
+          step_q == STEP_LOAD) begin
+        scan_slot_q   <= step_slot_q;
+        scan_ends_q   <= change_known_i && !step_new_q;
+        cycle_start_q <= step_start_q;
+        cycle_lead_q  <= LEAD_W'(sub_wide('0, ADD_W'(step_key_q)));
+      end
+      if (enable_i && (step_q == STEP_LOAD)) begin
+        scan_q         <= SCAN_READ;
+        scan_wrapped_q <= 1'b0;
+        scan_index_q   <= LENGTH_W'(step_low_q) + 1'b1;
+        scan_place_q   <= '0;
+      end
     end else begin
-      // scan
-      scan_data_q  <= scan_read;
-      rise_stage_q <= rise_stage_q << 1;
-      if (scan_data_q) begin
-        if (read_explicit_i ? read_level_i : slot_wrap_i[step_slot_q]) begin
-          scan_active_q <= 1'b0;
-          rise_stage_q  <= 3'b001;
-          rise_offset_q <= 33'(add_wide(ADD_W'(read_offset_i),
-                                        scan_wrapped_q ? ADD_W'(slot_cycle_i[step_slot_q]) : '0,
-                                        1'b0));
-          rise_place_q  <= scan_place_q;
-        end else if (32'(scan_place_q) + 1 >= LOOKAHEAD) begin
-          scan_active_q <= 1'b0;
-        end else if (32'(scan_index_q) + 1 < 32'(slot_inside_i[step_slot_q])) begin
-          scan_index_q <= scan_index_q + 1'b1;
-          scan_place_q <= scan_place_q + 1'b1;
-        end else if (!scan_wrapped_q && scan_on) begin
-          scan_wrapped_q <= 1'b1;
-          scan_index_q   <= '0;
-          scan_place_q   <= scan_place_q + 1'b1;
-        end else begin
-          scan_active_q <= 1'b0;
+      rise_found_q <= 1'b0;
+      unique case (scan_q)
+        SCAN_IDLE: ;
+        SCAN_READ: begin
+          scan_entry_q <= scan_read;
+          scan_q       <= SCAN_DATA;
         end
-      end
+        SCAN_DATA: begin
+          scan_offset_q <= read_offset_i;
+          scan_level_q  <= read_explicit_i ? read_level_i : slot_wrap_i[scan_slot_q];
+          scan_q        <= SCAN_JUDGE;
+        end
+        SCAN_JUDGE: begin
+          scan_q <= SCAN_READ;
+          if (scan_pushed && scan_level_q) begin
+            rise_found_q <= 1'b1;
+            rise_place_q <= scan_place_q;
+            scan_q       <= SCAN_IDLE;
+          end else if (scan_pushed && (32'(scan_place_q) + 1 >= LOOKAHEAD)) begin
+            scan_q <= SCAN_IDLE;
+          end else if (!scan_cycle_end) begin
+            scan_index_q <= scan_index_q + 1'b1;
+            scan_place_q <= scan_place_q + 1'b1;
+          end else begin
+            scan_index_q   <= '0;
+            scan_place_q   <= scan_place_q + PLACE_W'(scan_pushed);
+            scan_wrapped_q <= 1'b1;
+            if (to_change_q) begin
+              scan_slot_q   <= !scan_slot_q;
+              scan_ends_q   <= 1'b0;
+              cycle_start_q <= change_time_i;
+              cycle_lead_q  <= change_lead_q;
+              if (lead_past(change_lead_q)) scan_q <= SCAN_IDLE;
+            end else begin
+              cycle_start_q <= next_start_q;
+              cycle_lead_q  <= next_lead_q;
+              if ((scan_wrapped_q && !scan_ends_q) || lead_past(next_lead_q)) begin
+                scan_q <= SCAN_IDLE;
+              end
+            end
+          end
+        end
+        default:   scan_q <= SCAN_IDLE;
+      endcase
+    end
+  end
 
-      // start and lead of the rise, and whether a change cuts it off
-      if (rise_stage_q[0]) begin
-        rise_sum_q  <= time_sum(step_start_q, rise_offset_q);
-        rise_lead_q <= 33'(sub_wide(ADD_W'(rise_offset_q), ADD_W'(step_key_q)));
-      end
-      if (rise_stage_q[1]) rise_start_q <= time_carry(rise_sum_q);
-      if (rise_stage_q[2]) begin
-        rise_valid_q <= step_new_q || !change_known_i || !time_ge(rise_start_q, change_time_i);
+  // RISE
+  // The sum and the lead follow the entry judged last, which stays put once
+  // it is the rise. A rise more than 2^33 ns after the point is dropped,
+  // since the refilled lookahead reaches it long before the advance.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rise_sum_q      <= '0;
+      rise_lead_sum_q <= '0;
+      rise_start_q    <= '0;
+      rise_lead_q     <= '0;
+      rise_valid_q    <= 1'b0;
+    end else begin
+      rise_sum_q      <= time_sum(cycle_start_q, 33'(scan_offset_q));
+      rise_lead_sum_q <= lead_add(cycle_lead_q, LEAD_W'(scan_offset_q));
+      if (!enable_i || (step_q != STEP_ARMED)) begin
+        rise_valid_q <= 1'b0;
+      end else if (rise_found_q) begin
+        rise_start_q <= time_carry(rise_sum_q);
+        rise_lead_q  <= 33'(rise_lead_sum_q);
+        rise_valid_q <= !lead_past(rise_lead_sum_q);
       end
     end
   end
@@ -394,8 +537,27 @@ module mtn_gate_step #(
 
   // CHECKS
   `MTN_ASSERT_NEVER(SearchPastList,
-                    read_valid_o && (32'(read_index_o) >= 32'(slot_inside_i[step_slot_q])), clk_i,
+                    read_valid_o && (32'(read_index_o) >= 32'(slot_inside_i[read_slot])), clk_i,
                     rst_ni)
   `MTN_COVER(StepSwallowedCycle, (step_q == STEP_EXTEND_APPLY) && step_swallowed_q, clk_i, rst_ni)
+
+  // rise scan
+  logic judged;
+  logic cycle_ended;
+  assign judged = (step_q == STEP_ARMED) && (scan_q == SCAN_JUDGE);
+  assign cycle_ended = judged && scan_cycle_end && !(scan_pushed && scan_level_q) &&
+      !(scan_pushed && (32'(scan_place_q) + 1 >= LOOKAHEAD));
+  `MTN_ASSERT_NEVER(CutOnlyAtChange, judged && scan_cut && !to_change_q, clk_i, rst_ni)
+  `MTN_ASSERT_NEVER(RiseBeforePoint, rise_found_q && (rise_lead_sum_q <= 0), clk_i, rst_ni)
+  `MTN_ASSERT_NEVER(OldRiseAfterChange, rise_valid_q && scan_ends_q && time_ge(
+                    rise_start_q, change_time_i), clk_i, rst_ni)
+  `MTN_ASSERT_NEVER(ScanPastStep, step_taken_i && ((scan_q != SCAN_IDLE) || rise_found_q), clk_i,
+                    rst_ni)
+  `MTN_COVER(ScanNextOldCycle, cycle_ended && scan_ends_q && !to_change_q, clk_i, rst_ni)
+  `MTN_COVER(ScanCutAtChange, judged && scan_cut, clk_i, rst_ni)
+  `MTN_COVER(ScanIntoNewList, cycle_ended && to_change_q, clk_i, rst_ni)
+  `MTN_COVER(RiseInNextOldCycle, rise_found_q && scan_ends_q && scan_wrapped_q, clk_i, rst_ni)
+  `MTN_COVER(RiseInNewList, rise_found_q && !scan_ends_q && (scan_slot_q != step_slot_q), clk_i,
+             rst_ni)
 
 endmodule
