@@ -254,9 +254,7 @@ Gates and scheduler
   32 ns or more, and a change is accepted 300 cycles after its request.
 * After a step, an entry that starts less than 31 ns after the new time can
   land up to 11 cycles late, and a release entry then ends ``hold`` as
-  late. After a step into the old list of a pending change, ``hold`` does
-  not see a hold level set in the next cycle until the lookahead is
-  rebuilt, for up to about 15 cycles.
+  late.
 * ``remain`` and ``hold_remain`` are 0 for 8 cycles after a new list takes
   effect and after a step, while the run table read passes its pipeline. A
   run that lasts more than 2^20 - 1 ns past the end of the current entry is

@@ -378,13 +378,14 @@ taken at its predicted edge, because the time unit ran off its nominal
 increment, is taken one cycle late when the step epoch changes.
 
 Once the position is found, the engine reads on through the entries after
-it, at most eight, until one sets the hold level. This takes at most 19
-cycles more. The entries read are those of P's cycle and, when no change is
-pending or the step takes the pending list into force, those of the next
-cycle. ``hold`` follows the MAC hold rule from the first cycle after the
-step with the entry found, until the rebuilt lookahead has reached it. A
-hold level set in the next cycle after a step into the old list of a
-pending change is seen only once the lookahead has been rebuilt.
+it, at most eight, in the order in which the lookahead will hold them,
+until one sets the hold level. This takes at most 32 cycles more. The
+entries read are those of P's cycle and of the next cycle of the same list.
+After a step into the old list of a pending change, the old cycles are read
+up to Tc, old entries at or after Tc are passed over, and the entries of
+the new list's first cycle follow from Tc. ``hold`` follows the MAC hold
+rule from the first cycle after the step with the entry found, until the
+rebuilt lookahead has reached it.
 
 Reset
 -----
