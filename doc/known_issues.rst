@@ -306,6 +306,13 @@ Gates and scheduler
   such entries before Tc that the lookahead holds, passed or not, still
   count in ``hold`` until the lookahead has been walked again past them.
   No test covers this.
+* At a change acceptance the timeline takes the first hold level of its
+  lookahead before Tc as the next rise, even when the extension of the old
+  list's last cycle to Tc removes that entry, so ``hold`` can rise up to
+  ``HOLD_ADVANCE`` before an entry that never runs. This was seen with an
+  extension of 2,000 ns and ``HOLD_ADVANCE`` 400 ns, at any advance, in an
+  early version of ``tb_sched_hold_step_change``. No test in the suite
+  reaches it.
 * After a time step of about 1.7 x 10^9 s, a change requested right away
   gave a ``remain`` of 1,068,434 ns where the close was 20,593 ns ahead, the
   unsafe direction (``tb_sched`` seed 8, a seed outside CI, not traced).
