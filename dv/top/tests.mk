@@ -12,6 +12,7 @@ TOP_HARNESS_TESTS += tb_top_gate_long_window
 TOP_HARNESS_TESTS += tb_perf_cyclic
 TOP_HARNESS_TESTS += tb_top_reset_lanes tb_top_psfp_window tb_top_gate_admin
 TOP_HARNESS_TESTS += tb_top_gate_refused tb_top_mac_counts_reset tb_top_hold_change
+TOP_HARNESS_TESTS += tb_top_hold_step_pending
 
 HARNESS_TESTS += $(TOP_HARNESS_TESTS)
 $(foreach t,$(TOP_HARNESS_TESTS),$(eval HARNESS_$(t) := dv/top/tb_top))
@@ -44,4 +45,7 @@ $(foreach t,$(TOP_SECOND_SEED),$(eval REGRESS_SEEDS_$(t) := 2))
 # error before 65 bytes, which seed 1 does not.
 SEEDS_tb_top_unicast := 1 2
 REGRESS_SEEDS_tb_top_unicast :=
+# Seed 1 of tb_top_hold_step_pending steps into the next gate cycle. Seeds 6
+# and 5 step two and three cycles on, and seed 4 onto the change time.
+REGRESS_SEEDS_tb_top_hold_step_pending := 4 5 6
 DUT_tb_bridge_ring := mtn_switch_core
