@@ -49,3 +49,9 @@ REGRESS_SEEDS_tb_top_unicast :=
 # and 5 step two and three cycles on, and seed 4 onto the change time.
 REGRESS_SEEDS_tb_top_hold_step_pending := 4 5 6
 DUT_tb_bridge_ring := mtn_switch_core
+
+# The same steps on the drive bridge, in a top of its own
+DUT_tb_bridge_hold_step_pending := mtn_switch_core
+SEEDS_tb_bridge_hold_step_pending := 1
+# Seed 1 steps two cycles on, seeds 9 and 2 one and three, seed 3 onto Tc
+REGRESS_SEEDS_tb_bridge_hold_step_pending := 2 3 9
