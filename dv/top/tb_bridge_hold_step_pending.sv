@@ -227,7 +227,7 @@ module tb_bridge_hold_step_pending;
   // The reset preemptable path bound (3,342 ns) is longer than the free
   // window of the list (3,094 ns) and would drop every probe as too long.
   // The port carries one frame at a time, so 200 ns is ample.
-  localparam logic [31:0] PROBE_PATH = 32'h00C8_031F;
+  localparam logic [31:0] PROBE_PATH = 32'h00C8_032F;
 
   // A packet that starts on the pins 100 ns or more after the rise of the
   // hold was started by the framer after the hold had reached it.

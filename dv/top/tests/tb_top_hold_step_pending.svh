@@ -15,7 +15,7 @@ if (1) begin : tb_top_hold_step_pending
   // The reset preemptable path bound (3,342 ns) is longer than the free
   // window of the list (3,094 ns) and would drop every probe as too long.
   // The port carries one frame at a time, so 200 ns is ample.
-  localparam logic [31:0] PROBE_PATH = 32'h00C8_031F;
+  localparam logic [31:0] PROBE_PATH = 32'h00C8_032F;
   localparam longint HOLD_ADVANCE_NS = 400;
   localparam int ACCEPT_CYCLES = 300;
   localparam int STEP_CASES = 4;  // next cycle, two and three cycles on, or onto Tc
