@@ -81,11 +81,6 @@ Each of these is in ``dv/known_failures.txt``.
 
 * ``tb_psfp_step_ends`` and ``tb_psfp_bridge_step_ends`` (seed 1): a stream
   gate change just after a time step lands late (LR-11, under policing).
-* ``tb_top_hold_step_pending`` and ``tb_bridge_hold_step_pending`` (seed
-  1): after a forward time step into the old list of a pending change,
-  ``hold`` falls for a few cycles although the next hold entry starts within
-  ``HOLD_ADVANCE`` of the new time, so ``TX_MM_HOLDS`` counts a second rise
-  and a held continuation starts.
 * Branch coverage below 90% in ``make ci`` (see above), listed as
   ``coverage.<variant>.branches`` so that the target reports the miss and
   fails only on a build, a run or a count that fails.
