@@ -405,6 +405,25 @@ Tests
        SMD-S or SMD-C packet may start from 100 ns after a hold rises until
        its release entry.
      -
+   * - ``tb_top_hold_step_pending``
+     - A 1G port with the MAC merge active (verification disabled,
+       addFragSize 0) runs a list of three entries, all classes open:
+       Set-And-Hold-MAC for 3,000 ns, Set-And-Release-MAC for 500 ns and
+       SetGateStates for 3,000 ns, with ``HOLD_ADVANCE`` 400 ns. A forward
+       step is written 400 ns into a hold entry and lands 147 to 295 ns
+       ahead of the hold entry one, two or three cycles on, first with no
+       change pending and then with the same list pending on the running
+       origin 12 to 14 cycles ahead. A further seed lands the pending step
+       just ahead of Tc. A 600-byte preemptable frame is cut by the hold
+       before each step. ``TX_MM_HOLDS`` must not advance across either
+       step, and no SMD-S or SMD-C packet may start while the hold rule
+       keeps the hold in effect.
+     -
+   * - ``tb_bridge_hold_step_pending``
+     - The same two steps on port 1 of a drive bridge, with the probe
+       frame from port 0, and the master time checked against
+       ``TIME_NS`` after each step.
+     -
 
 The full-size ``tb_perf_*`` runs are long and have their own make target,
 ``make perf``.
