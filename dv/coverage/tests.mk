@@ -54,8 +54,10 @@ COVERAGE_MAKE_OPTIONS := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 # COVERAGE_JOBS when called alone
 coverage_jobs = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j $(COVERAGE_JOBS))
 
-.PHONY: coverage coverage-points
-coverage: FORCE
+.PHONY: coverage coverage-counts coverage-points
+coverage: coverage-counts coverage-points
+
+coverage-counts: FORCE
 	@rm -rf $(COVERAGE_DIR)/run $(COVERAGE_DIR)/merged.* $(COVERAGE_DIR)/missed.* $(COVERAGE_DIR)/runs.txt \
 	  $(COVERAGE_DIR)/*/cpu
 	@mkdir -p $(COVERAGE_DIR)/run build/dv
@@ -68,7 +70,6 @@ coverage: FORCE
 	  dv/scripts/summarize_tests $(COVERAGE_DIR)/run $(coverage_logs) || status=1; \
 	  dv/coverage/report --dir $(COVERAGE_DIR) --runs $(COVERAGE_DIR)/runs.txt \
 	    --threshold $(COVERAGE_THRESHOLD) || status=1; \
-	  $(MAKE) --no-print-directory coverage-points || status=1; \
 	  echo "coverage: $$(( $$(date +%s) - start )) s"; \
 	  exit $$status
 
@@ -112,7 +113,10 @@ COVER_POINT_TESTS := $(shell awk -F'\t' 'NR > 1 && NF && !/^\#/ {print $$1}' $(C
 COVER_POINT_LOGS = $(foreach t,$(filter $(COVERAGE_TESTS),$(COVER_POINT_TESTS)),$(COVERAGE_DIR)/run/$(t).$(call coverage_seed,$(t)).log) \
   $(call runs_of,$(filter-out $(COVERAGE_TESTS),$(COVER_POINT_TESTS)))
 
-coverage-points: $$(call runs_of,$$(filter-out $$(COVERAGE_TESTS),$$(COVER_POINT_TESTS)))
+# The simulator's runs are prerequisites of this make, not of a sub-make, so
+# that a run that the test target also needs is made once and read only
+# when it has ended.
+coverage-points: coverage-counts $$(call runs_of,$$(filter-out $$(COVERAGE_TESTS),$$(COVER_POINT_TESTS)))
 	@dv/coverage/check_points $(COVER_POINTS) $(COVER_POINT_LOGS)
 
 # The same points from the simulator's runs of the test target, all seeds
