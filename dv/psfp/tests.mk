@@ -6,3 +6,7 @@ SEEDS_tb_psfp_step_ends := 1
 DUT_tb_psfp_step_ends := mtn_psfp
 SEEDS_tb_psfp_bridge_step_ends := 1
 DUT_tb_psfp_bridge_step_ends := mtn_psfp
+SEEDS_tb_psfp_meter_extremes := 1 2 3
+DUT_tb_psfp_meter_extremes := mtn_psfp
+SEEDS_tb_psfp_meter_saturation := 1 2 3
+DUT_tb_psfp_meter_saturation := mtn_psfp

@@ -1,0 +1,2 @@
+-F tb_psfp_meter_extremes.f
+tb_psfp_meter_saturation.sv
