@@ -571,6 +571,32 @@ module tb_psfp_meter_extremes #(
     end
   endtask
 
+  // Random rates and gaps on 64 meters at once, each gap up to LONG_IDLE
+  task automatic test_products(input int unsigned rounds);
+    $display("random products on 64 meters");
+    category = CAT_IDLE;
+    for (int unsigned round = 0; round < rounds; round++) begin
+      longint unsigned order[$];
+      for (int unsigned m = 170; m < 234; m++) begin
+        meter_cfg_t cfg;
+        cfg = plain_cfg(log_uniform(1, 24), log_uniform(1, 24), BURST_MAX - $urandom_range(1000),
+                        BURST_MAX - $urandom_range(1000));
+        cfg.coupled = $urandom_range(1);
+        write_meter(m, cfg);
+      end
+      for (int unsigned m = 170; m < 234; m++) begin
+        repeat (2 * (BURST_MAX / 2048) + 4) send(m, 2044, 1'b0);
+      end
+      for (int unsigned m = 170; m < 234; m++) begin
+        order.push_back(((meters[m].last + log_uniform(1, $clog2(LONG_IDLE))) << 8) | m);
+      end
+      order.sort();
+      foreach (order[k]) send_at(earliest(order[k] >> 8), order[k] & 8'hFF, random_length(), 1'b0);
+      drain();
+      for (int unsigned m = 170; m < 234; m++) check_meter(m);
+    end
+  endtask
+
   // DIRECTED: SATURATION OF THE ELAPSED COUNT
   // Gaps around AGE_LIMIT and past the counter width. A CIR of 256 shows a
   // single cycle in the tokens read back, and the maximum rate passes the
@@ -949,6 +975,7 @@ module tb_psfp_meter_extremes #(
     test_write_race(30);
     test_read_race(60);
     test_idle();
+    test_products(4);
     if (AGE_W < 24) test_saturation();
     test_random(6000);
 
