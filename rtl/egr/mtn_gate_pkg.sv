@@ -186,11 +186,12 @@ package mtn_gate_pkg;
   localparam int unsigned MARGIN_NS = 4096;  // setup margin of a change
   localparam int unsigned ACCEPT_NS = 1000;  // acceptance time of a change
 
-  // Nominal time between two core edges (2.777... ns), twice and three
-  // times, as ns and a 32-bit fraction
+  // Nominal time between two core edges (2.777... ns), two to five times,
+  // as ns and a 32-bit fraction
   localparam logic [39:0] TWO_EDGES = 40'h5_8E38E38E;
   localparam logic [39:0] THREE_EDGES = 40'h8_55555555;
   localparam logic [39:0] FOUR_EDGES = 40'hB_1C71C71C;
+  localparam logic [39:0] FIVE_EDGES = 40'hD_E38E38E3;
 
   typedef struct packed {
     gate_time_t       pred;          // time of the next cycle
@@ -200,6 +201,8 @@ package mtn_gate_pkg;
     gate_time_t       later_time;      // time three cycles ahead
     logic [SEC_W-1:0] later_sec_next;  // later_time.sec + 1
     logic             later_fraction;  // later_time has a nonzero fraction
+    gate_time_t       ahead_time;      // time four cycles ahead
+    logic             ahead_fraction;  // ahead_time has a nonzero fraction
     gate_time_t       step_at;
     logic             step_due;      // pred at or after step_at
     time_diff_t       step_sum;      // step_at plus the offset, not yet normal
@@ -255,6 +258,8 @@ package mtn_gate_pkg;
     next.later_time = time_ahead(bcast.now, FOUR_EDGES, sec_next, wrap, fraction);
     next.later_sec_next = wrap ? add_wide(bcast.now.sec, SEC_W'(1), 1'b1) : sec_next;
     next.later_fraction = (fraction != '0);
+    next.ahead_time = time_ahead(bcast.now, FIVE_EDGES, sec_next, wrap, fraction);
+    next.ahead_fraction = (fraction != '0);
     at = '{sec: bcast.step_at_sec, ns: bcast.step_at_ns};
     offset = '{sec: bcast.step_sec, ns: bcast.step_ns};
     next.step_at = at;

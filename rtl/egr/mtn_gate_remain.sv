@@ -132,32 +132,43 @@ module mtn_gate_remain #(
     end
   end
 
-  // STAGE 1: close offsets from the row
+  // STAGE 1: close offsets from the row, and the time of the output cycle
+  // The output cycle is four cycles ahead here, so its time is taken from
+  // ahead_time. The elapsed time is then ready a stage before the bounds.
   tag_t                         tag1_q;
   offset_t [N_GATES-1:0]        close1_q;
   offset_t                      hold1_q;
   offset_t                      change1_q;
   logic                         late1_q;
+  logic                         now_later1_q;
+  time_diff_t                   now_diff1_q;
+  logic                         now_fraction1_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tag1_q    <= '0;
-      close1_q  <= '0;
-      hold1_q   <= '0;
-      change1_q <= '0;
-      late1_q   <= 1'b0;
+      tag1_q          <= '0;
+      close1_q        <= '0;
+      hold1_q         <= '0;
+      change1_q       <= '0;
+      late1_q         <= 1'b0;
+      now_later1_q    <= 1'b0;
+      now_diff1_q     <= '0;
+      now_fraction1_q <= 1'b0;
     end else begin
       tag1_q <= tag0_q;
       for (int unsigned g = 0; g < N_GATES; g++) begin
         close1_q[g] <= offset_t'(row_end_i) + offset_t'(row_after_i[g]);
       end
-      hold1_q   <= offset_t'(row_end_i) + offset_t'(row_hold_after_i);
-      change1_q <= offset_of(change_later0_q, change_diff0_q, 1'b0);
-      late1_q   <= late0_q;
+      hold1_q         <= offset_t'(row_end_i) + offset_t'(row_hold_after_i);
+      change1_q       <= offset_of(change_later0_q, change_diff0_q, 1'b0);
+      late1_q         <= late0_q;
+      now_later1_q    <= time_ge(clock_i.ahead_time, tag0_q.start);
+      now_diff1_q     <= time_diff(clock_i.ahead_time, tag0_q.start);
+      now_fraction1_q <= clock_i.ahead_fraction;
     end
   end
 
-  // STAGE 2: the change against each close, and the time of the output cycle
+  // STAGE 2: the change against each close, and the time elapsed
   flags_t                       tag2_q;
   offset_t [N_GATES-1:0]        close2_q;
   offset_t [N_GATES-1:0]        carry2_q;  // Tc plus the run from the new list's first entry
@@ -167,9 +178,7 @@ module mtn_gate_remain #(
   offset_t                      hold2_q;
   offset_t                      change2_q;
   offset_t                      change_hold2_q;  // Tc less the hold advance
-  logic                         now_later2_q;
-  time_diff_t                   now_diff2_q;
-  logic                         now_fraction2_q;
+  offset_t                      elapsed2_q;  // from the cycle start to the output cycle
   logic    [             32:0]  advance_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -183,9 +192,7 @@ module mtn_gate_remain #(
       hold2_q         <= '0;
       change2_q       <= '0;
       change_hold2_q  <= '0;
-      now_later2_q    <= 1'b0;
-      now_diff2_q     <= '0;
-      now_fraction2_q <= 1'b0;
+      elapsed2_q      <= '0;
       advance_q       <= '0;
     end else begin
       advance_q <= 33'(hold_advance_i) + 33'(HOLD_EARLY_NS);
@@ -207,60 +214,51 @@ module mtn_gate_remain #(
       extended2_q <= late1_q && (change1_q <= offset_t'(slot_span_i[tag1_q.slot]));
       hold2_q <= (hold1_q > offset_t'(advance_q)) ? hold1_q - offset_t'(advance_q) : '0;
       change_hold2_q <= (change1_q > offset_t'(advance_q)) ? change1_q - offset_t'(advance_q) : '0;
-      now_later2_q <= time_ge(clock_i.later_time, tag1_q.start);
-      now_diff2_q <= time_diff(clock_i.later_time, tag1_q.start);
-      now_fraction2_q <= clock_i.later_fraction;
+      elapsed2_q <= offset_of(now_later1_q, now_diff1_q, now_fraction1_q);
     end
   end
 
-  // STAGE 3: the earliest close of each gate
-  offset_t [N_GATES-1:0] bound3_q;
-  logic    [N_GATES-1:0] none3_q;
-  logic                  known3_q;  // Tc bounds the output cycle
-  logic                  zero3_q;  // the running list has no valid table
-  offset_t               hold3_q;
-  logic                  hold_none3_q;
-  offset_t               elapsed3_q;
+  // STAGE 3: the time left to the earliest close of each gate
+  logic [N_GATES-1:0][REMAIN_W-1:0] left3_q;
+  logic                             known3_q;  // Tc bounds the output cycle
+  logic                             zero3_q;  // the running list has no valid table
+  logic              [REMAIN_W-1:0] hold_left3_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      bound3_q     <= '0;
-      none3_q      <= '0;
+      left3_q      <= '1;
       known3_q     <= 1'b0;
       zero3_q      <= 1'b0;
-      hold3_q      <= '0;
-      hold_none3_q <= 1'b1;
-      elapsed3_q   <= '0;
+      hold_left3_q <= '1;
     end else begin
-      logic table_ok;
+      logic                table_ok;
+      logic                hold_none;
+      logic [REMAIN_W-1:0] change_left;
+      logic [REMAIN_W-1:0] table_left;
       table_ok = tag2_q.running && tag2_q.valid;
       for (int unsigned g = 0; g < N_GATES; g++) begin
         logic    close_valid;
-        logic    cut;
-        offset_t at_change;
+        logic    at_change;
+        offset_t bound;
         close_valid = table_ok && !slot_open_i[tag2_q.slot][g];
-        at_change = (!change_gates_i[g] || !valid_i[!tag2_q.slot]) ? change2_q : carry2_q[g];
-        cut = !close_valid || beyond2_q[g] || (wrap2_q[g] && extended2_q);
-        if (tag2_q.known && cut) begin
-          bound3_q[g] <= at_change;
-          none3_q[g]  <= 1'b0;
-        end else begin
-          bound3_q[g] <= close2_q[g];
-          none3_q[g]  <= !close_valid;
-        end
+        at_change = tag2_q.known &&
+            (!close_valid || beyond2_q[g] || (wrap2_q[g] && extended2_q));
+        if (!at_change) bound = close2_q[g];
+        else if (!change_gates_i[g] || !valid_i[!tag2_q.slot]) bound = change2_q;
+        else bound = carry2_q[g];
+        left3_q[g] <= (!at_change && !close_valid) ? '1 : clamp(bound, elapsed2_q);
       end
       known3_q <= tag2_q.known;
       zero3_q <= tag2_q.running && !tag2_q.valid;
+      // Both hold bounds are clamped side by side, and the compare of the
+      // offsets picks one, to keep the compare out of the subtraction.
+      hold_none = !table_ok || hold_none_i[tag2_q.slot];
+      change_left = clamp(change_hold2_q, elapsed2_q);
+      table_left = clamp(hold2_q, elapsed2_q);
       // The new list may set the hold in its first entry.
-      if (tag2_q.known && (!table_ok || hold_none_i[tag2_q.slot] || (change_hold2_q < hold2_q)))
-      begin
-        hold3_q      <= change_hold2_q;
-        hold_none3_q <= 1'b0;
-      end else begin
-        hold3_q      <= hold2_q;
-        hold_none3_q <= !table_ok || hold_none_i[tag2_q.slot];
-      end
-      elapsed3_q <= offset_of(now_later2_q, now_diff2_q, now_fraction2_q);
+      if (tag2_q.known && (hold_none || (change_hold2_q < hold2_q))) hold_left3_q <= change_left;
+      else if (hold_none) hold_left3_q <= '1;
+      else hold_left3_q <= table_left;
     end
   end
 
@@ -311,30 +309,31 @@ module mtn_gate_remain #(
       hold_remain_o  <= '1;
       hold_limited_o <= 1'b0;
     end else begin
-      logic [REMAIN_W-1:0] outside;
       logic                blank;
-      logic [REMAIN_W-1:0] hold_left;
+      logic [REMAIN_W-1:0] outside;
+      logic                admin_first;
+      logic [REMAIN_W-1:0] hold_outside;
       blank = restart_i || (blank_q != '0);
       if (restart_i) blank_q <= 3'(BLANK_CYCLES);
       else if (blank_q != '0) blank_q <= blank_q - 1'b1;
-      // The floor gives way to Tc in the cycle in which Tc reaches the
-      // output, so the two bounds never overlap.
+      // The bounds that do not depend on the row are combined first, so
+      // that left3_q meets one compare only. The floor gives way to Tc in
+      // the cycle in which Tc reaches the output, so the two never overlap.
       outside = (known3_q || (step_left_q < floor_left_q)) ? step_left_q : floor_left_q;
+      admin_first = admin_left_i < outside;
       for (int unsigned g = 0; g < N_GATES; g++) begin
-        logic [REMAIN_W-1:0] left;
-        left = none3_q[g] ? '1 : clamp(bound3_q[g], elapsed3_q);
-        if (admin_close_i[g] && (admin_left_i < left)) left = admin_left_i;
+        logic [REMAIN_W-1:0] bound;
+        bound = (admin_close_i[g] && admin_first) ? admin_left_i : outside;
         if (!enable_i) begin
           remain_o[g] <= '1;
         end else if (!open_next_i[g] || blank || zero3_q) begin
           remain_o[g] <= '0;
         end else begin
-          remain_o[g] <= (outside < left) ? outside : left;
+          remain_o[g] <= (bound < left3_q[g]) ? bound : left3_q[g];
         end
       end
-      hold_left = hold_none3_q ? '1 : clamp(hold3_q, elapsed3_q);
-      if (step_left_q < hold_left) hold_left = step_left_q;
-      if (!known3_q && (floor_hold_left_q < hold_left)) hold_left = floor_hold_left_q;
+      hold_outside = (!known3_q && (floor_hold_left_q < step_left_q)) ? floor_hold_left_q :
+          step_left_q;
       if (!enable_i) begin
         hold_remain_o  <= '1;
         hold_limited_o <= 1'b0;
@@ -342,8 +341,8 @@ module mtn_gate_remain #(
         hold_remain_o  <= '0;
         hold_limited_o <= 1'b1;
       end else begin
-        hold_remain_o  <= hold_left;
-        hold_limited_o <= (hold_left != '1);
+        hold_remain_o  <= (hold_outside < hold_left3_q) ? hold_outside : hold_left3_q;
+        hold_limited_o <= (hold_outside != '1) || (hold_left3_q != '1);
       end
     end
   end
@@ -352,5 +351,45 @@ module mtn_gate_remain #(
   `MTN_ASSERT_KNOWN(RemainKnown, remain_o, clk_i, rst_ni)
   `MTN_COVER(ExtendedCycleClose, extended2_q && (|wrap2_q) && tag2_q.known, clk_i, rst_ni)
   `MTN_COVER(TableNotValid, zero3_q && enable_i, clk_i, rst_ni)
+
+`ifndef SYNTHESIS
+  // The elapsed time must reach stage 3 with the bounds of its own row.
+  // Stage 1 takes it from ahead_time, which predicts the same output cycle
+  // as later_time a cycle on. The two agree exactly when the time advanced
+  // by the nominal increment in between, and only then is it checked.
+  localparam logic [61:0] EDGE_FINE = 62'(FIVE_EDGES - FOUR_EDGES);
+  localparam logic [61:0] SECOND_FINE = {30'(NS_PER_SEC), 32'd0};
+
+  mtn_pkg::ptp_time_t        now;
+  mtn_pkg::ptp_time_t        now_q;
+  logic               [ 2:0] out_of_reset_q;
+  logic               [61:0] advance;  // ns and fraction since the last cycle
+  logic                      nominal;
+  logic                      later_after;
+  time_diff_t                later_diff;
+  offset_t                   elapsed_later;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      now_q          <= '0;
+      out_of_reset_q <= '0;
+    end else begin
+      now_q          <= now;
+      out_of_reset_q <= {out_of_reset_q[1:0], 1'b1};
+    end
+  end
+
+  assign now = time_bcast_i.now;
+  assign advance = {now.ns, now.frac} - {now_q.ns, now_q.frac};
+  assign nominal = out_of_reset_q[2] && (now.epoch == now_q.epoch) &&
+      (((advance == EDGE_FINE) && (now.sec == now_q.sec)) ||
+       ((advance + SECOND_FINE == EDGE_FINE) && (now.sec == now_q.sec + 1'b1)));
+  assign later_after = time_ge(clock_i.later_time, tag1_q.start);
+  assign later_diff = time_diff(clock_i.later_time, tag1_q.start);
+  assign elapsed_later = offset_of(later_after, later_diff, clock_i.later_fraction);
+
+  `MTN_ASSERT(ElapsedOnTime, $past(nominal, 2) |-> elapsed2_q == $past(elapsed_later), clk_i,
+              rst_ni)
+`endif
 
 endmodule
