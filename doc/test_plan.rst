@@ -529,6 +529,20 @@ own, each with a model written from the standard and the specification.
        pending must be counted in ``CONFIG_CHANGE_ERROR`` within two cycles,
        with the invalid list counted at its acceptance. The pending change,
        its change time and the other port's count must stay as they were.
+   * - ``tb_gate_remain_cycles``
+     - One port's gate engine with ``HOLD_ADVANCE`` 100 ns, and a second
+       port disabled. It takes an admin close, a change with no list
+       running, a change that cuts an old entry, steps forward and back, a
+       list with runs and a hold rise past 2^20 - 1 ns, and a list with a
+       30 ms entry. ``remain``, ``hold_remain`` and ``hold_limited`` are
+       compared in every cycle with the values that the gates specification
+       gives, rounded down from the time with its fraction. The cycles at
+       which the earliest change time, Tc and ``step_at`` start and stop
+       bounding them are checked on both sides, and a value may read 0 only
+       in the first 8 cycles of a new list or after a step. Two values are
+       accepted only until the walk of a pending list has ended, and for a
+       pending list's first run past 2^20 - 1 ns. Every kind of check and
+       every scenario has a minimum count.
    * - ``tb_frer``, ``tb_frer_bridge``, ``tb_frer_full``
      - The replication unit against a model of 802.1CB recovery: random
        loss, duplication and reordering within and beyond the history, rogue
