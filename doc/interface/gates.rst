@@ -571,7 +571,7 @@ below 10^9). All ports are in the core domain, and ``change_i`` is the
 request that the register section calls t0.
 
 The terms that depend on the master time alone are formed once by the
-wrapper and shared by its engines: the predicted times of the next two
+wrapper and shared by its engines: the predicted times of the next four
 cycles, the step point and whether it is due (``gate_clock_t``, from
 ``mtn_gate_pkg::clock_next`` registered every cycle), and the current time
 plus the setup margin and plus the acceptance time (``time_add`` of
