@@ -1276,6 +1276,94 @@ ports), and the cell switch grows by 75,207 cells, part of it from that
 sizing. The remainder unit has to be cut into shorter stages before the cell
 switch can meet the core clock.
 
+Eighth run, shorter remainder stages
+------------------------------------
+
+The remainder unit (``mtn_gate_remain``) took the time left from the
+elapsed time in its output stage: a 35-bit subtraction with saturation,
+then the minimums against the admin close, the step and the change floor.
+We moved the subtraction a stage earlier. Stage 1 takes the time of the
+output cycle from ``ahead_time``, a prediction five nominal edges ahead
+that the shared clock terms now carry, and stage 2 registers the elapsed
+time. Stage 3 registers each gate's time left and the hold's, clamped to 24
+bits, so the output stage holds one 24-bit compare after each register. No
+cycle seen at the engine's ports changed.
+
+We synthesized the unit inside a one-port ``mtn_gates``, with the time
+broadcast registered at its input, 40 ps of setup uncertainty and the
+other ports delayed by 0.3 of the period. A period of 2,340 ps leaves
+2,300 ps to every path, which gives layout room at 2,778 ps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Period
+     - Figure
+     - Before
+     - After
+   * - 2,778 ps
+     - Ideal clocks, estimate, latest path
+     - +40 ps, +117 ps, ``elapsed3_q`` to ``remain_o``
+     - +47 ps, +48 ps, ``tag2_q`` to ``left3_q``
+   * - 2,340 ps
+     - Ideal clocks, estimate
+     - -84 ps (``elapsed3_q`` to ``hold_limited_o``), +15 ps
+     - +7 ps, +37 ps, every endpoint met
+   * - 2,778 ps
+     - Cells
+     - 59,970
+     - 58,531
+
+Both variants were then synthesized on the RTL of commit dce351e, which
+holds this change. The drive bridge (``make synth-drive_bridge
+SYN_THREADS=2``, 154 s of CPU and 2.2 GB) has 751,846 cells, of which
+178,577 are registers, and 225,518 um2. The core clock meets by 175 ps on
+ideal clocks and by 391 ps by the estimate of the layout, whose latest path
+is now the new stage 3 of a remainder unit (``tag2_q`` to ``left3_q``). The
+line clocks meet with at least 860 ps (``gmii_tx``), and the 17,197
+crossing endpoints with at least 803 ps.
+
+The cell switch (``make synth-cell_switch SYN_THREADS=2``)
+took 626 s of CPU for synthesis, 8.0 GB and 32 minutes in all. It has
+2,640,874 cells, of which 596,234 are registers, and 942,849 um2. The core
+clock misses by 69 ps by the estimate of the layout, whose latest path is in
+the meter (``c3_refill_e_q`` to ``r4_state_q``), and by 154 ps on ideal
+clocks at 124 endpoints. The miss is 2.5% of the period, so synthesis no
+longer gives the clock up and sizes the other paths to it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Failing endpoints
+     - Worst slack (ps)
+     - Worst path
+   * - Meter (``u_meter``)
+     - 25
+     - -154
+     - ``c2_elapsed_q`` to ``c3_refill_e_full_q``, and ``c3_refill_e_q``
+       to ``r4_state_q`` (-69 ps)
+   * - Port gate remainder units (``u_remain``)
+     - 96
+     - -63
+     - ``hold2_q`` to ``hold_left3_q``
+   * - Shaper (``u_cbs``)
+     - 2
+     - -21
+     - ``step_q`` to ``credit_q``
+   * - Stream gate change check (``u_change``)
+     - 1
+     - -0.4
+     - ``copy_q`` to ``short_q``
+
+Against the run on commit 7445083 (-172 ps on ideal clocks and -15 ps by
+the estimate, 475 endpoints), the ideal-clock figure is 18 ps better and
+the estimate 54 ps worse. The remainder units' output registers no longer
+fail. Their new stage 3 does, in the hold bound, where the compare of the
+two hold offsets and the clamp meet in one mux. The line clocks meet with
+at least 215 ps (``xgmii_rx1``), the outputs with 789 ps, and the 143,954
+crossing endpoints with at least 691 ps (``gmii_tx`` to ``core``).
+
 Notes
 -----
 
@@ -1308,4 +1396,4 @@ Not run
 * Hold timing and the fast corner. Synthesis times setup at one corner only.
 * Equivalence of the netlist with the RTL and a simulation of the netlist.
 * A cell switch that meets the core clock in this tree (see the seventh
-  run), and OpenROAD's timer on its netlist.
+  and eighth runs), and OpenROAD's timer on its netlist.

@@ -204,11 +204,11 @@ from the last CI run of this tree (commit 643f549).
 | Latency statistics against the model | exact, also across offset steps | exact | `test` (`tb_top_ptp_step`, every top-level test) |
 | Per-stream invariant, frames times copies against copies sent plus drops | exact in every top-level test, buffer exhaustion with replicated copies included | exact | `test` (`tb_top_exhaust`, `tb_top_exhaust_frer`, every top-level test) |
 | Destination-keyed streams with random keys accepted | 1,024 of 1,024 | all | `test` (`tb_top_streams`) |
-| Core clock, worst setup slack at the slow corner, ideal clocks, with 40 ps of clock uncertainty and loaded ports | drive bridge +134 ps (+324 ps by the estimate of the layout, synthesis aimed at 90% of the period); cell switch -549 ps (4,470 endpoints, worst in a port gate remainder unit; -603 ps by the estimate) (`doc/timing.rst`) | no negative slack | `synth`, met for the drive bridge, missed for the cell switch |
-| Line clocks, worst setup slack | +600 ps or more | no negative slack | `synth` |
-| Clock crossings, worst slack against one core period (2,778 ps) on the data path | drive bridge +894 ps at 17,199 endpoints, cell switch +559 ps at 143,954 endpoints, none failing | no negative slack | `synth` |
+| Core clock, worst setup slack at the slow corner, ideal clocks, with 40 ps of clock uncertainty and loaded ports | drive bridge +175 ps (+391 ps by the estimate of the layout, synthesis aimed at 90% of the period); cell switch -154 ps (124 endpoints, worst in the meter; -69 ps by the estimate) (`doc/timing.rst`) | no negative slack | `synth`, met for the drive bridge, missed for the cell switch |
+| Line clocks, worst setup slack | +215 ps or more | no negative slack | `synth` |
+| Clock crossings, worst slack against one core period (2,778 ps) on the data path | drive bridge +803 ps at 17,197 endpoints, cell switch +691 ps at 143,954 endpoints, none failing | no negative slack | `synth` |
 | Size of the cell switch, drive bridge, every module kept | 3,057,283 cells, 714,742 flops and 795 macros; 825,427 cells, 201,041 flops and 173 macros, before the lane crossings moved into RAM | | `synth` (`SYN_HIERARCHY=units`) |
-| Size of the cell switch and the drive bridge on this tree, flat | 2,671,458 cells, 597,763 of them registers, 945,480 um2; 751,839 cells, 178,877 registers, 225,531 um2 (estimate of the layout) | | `synth` |
+| Size of the cell switch and the drive bridge on this tree, flat | 2,640,874 cells, 596,234 of them registers, 942,849 um2; 751,846 cells, 178,577 registers, 225,518 um2 (estimate of the layout) | | `synth` |
 | Line and branch coverage of the RTL (each arm of if, case and ?: is a branch), over `tb_top_smoke` or `tb_bridge_regs` and eleven unit benches | cell switch 93.3% and 88.9%, drive bridge 93.9% and 89.5% | 90% each | `coverage`, lines met, branches missed |
 | `.ci/run` | 17.2 minutes and 131 CPU-minutes on 8 cores (commit 42f0ecb, clean clone, empty HOME); 2 cores not measured | 100 min on 2 cores, 30 min on 8, 180 CPU-minutes | `ci`, met on 8 cores |
 
