@@ -178,6 +178,7 @@ module mtn_gate_remain #(
   offset_t                      hold2_q;
   offset_t                      change2_q;
   offset_t                      change_hold2_q;  // Tc less the hold advance
+  logic                         change_first2_q;  // change_hold2_q below hold2_q
   offset_t                      elapsed2_q;  // from the cycle start to the output cycle
   logic    [             32:0]  advance_q;
 
@@ -192,6 +193,7 @@ module mtn_gate_remain #(
       hold2_q         <= '0;
       change2_q       <= '0;
       change_hold2_q  <= '0;
+      change_first2_q <= 1'b0;
       elapsed2_q      <= '0;
       advance_q       <= '0;
     end else begin
@@ -214,6 +216,9 @@ module mtn_gate_remain #(
       extended2_q <= late1_q && (change1_q <= offset_t'(slot_span_i[tag1_q.slot]));
       hold2_q <= (hold1_q > offset_t'(advance_q)) ? hold1_q - offset_t'(advance_q) : '0;
       change_hold2_q <= (change1_q > offset_t'(advance_q)) ? change1_q - offset_t'(advance_q) : '0;
+      // Both lose the same advance and stop at 0, so the order of the
+      // offsets decides whenever hold2_q is above 0.
+      change_first2_q <= (hold1_q > offset_t'(advance_q)) && (change1_q < hold1_q);
       elapsed2_q <= offset_of(now_later1_q, now_diff1_q, now_fraction1_q);
     end
   end
@@ -250,13 +255,13 @@ module mtn_gate_remain #(
       end
       known3_q <= tag2_q.known;
       zero3_q <= tag2_q.running && !tag2_q.valid;
-      // Both hold bounds are clamped side by side, and the compare of the
-      // offsets picks one, to keep the compare out of the subtraction.
+      // Both hold bounds are clamped side by side, and the flag of stage 2
+      // picks one, to keep the compare out of the subtraction.
       hold_none = !table_ok || hold_none_i[tag2_q.slot];
       change_left = clamp(change_hold2_q, elapsed2_q);
       table_left = clamp(hold2_q, elapsed2_q);
       // The new list may set the hold in its first entry.
-      if (tag2_q.known && (hold_none || (change_hold2_q < hold2_q))) hold_left3_q <= change_left;
+      if (tag2_q.known && (hold_none || change_first2_q)) hold_left3_q <= change_left;
       else if (hold_none) hold_left3_q <= '1;
       else hold_left3_q <= table_left;
     end
@@ -351,6 +356,7 @@ module mtn_gate_remain #(
   `MTN_ASSERT_KNOWN(RemainKnown, remain_o, clk_i, rst_ni)
   `MTN_COVER(ExtendedCycleClose, extended2_q && (|wrap2_q) && tag2_q.known, clk_i, rst_ni)
   `MTN_COVER(TableNotValid, zero3_q && enable_i, clk_i, rst_ni)
+  `MTN_ASSERT(ChangeFirstOrder, change_first2_q == (change_hold2_q < hold2_q), clk_i, rst_ni)
 
 `ifndef SYNTHESIS
   // The elapsed time must reach stage 3 with the bounds of its own row.
