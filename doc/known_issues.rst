@@ -60,13 +60,13 @@ Features not built
   by ``tb_mac_merge_gmii``), which follows from the standard's larger
   minimum fragment.
 * Timing at the slow corner with every unit in (``make synth``), with 40 ps
-  of clock uncertainty and loaded ports: the drive bridge meets the core
-  clock by 175 ps on ideal clocks and 391 ps by the estimate of the layout,
-  with synthesis aimed at 90% of the period. The cell switch misses by
-  154 ps on ideal clocks at 124 endpoints (the meter, the hold bound of the
-  port gate remainder units, a shaper and the stream gate change check) and
-  by 69 ps by the estimate, whose latest path is in the meter. See
-  ``doc/timing.rst``.
+  of clock uncertainty and loaded ports, on the RTL of commit dce351e: the
+  drive bridge meets the core clock by 175 ps on ideal clocks and 391 ps by
+  the estimate of the layout, with synthesis aimed at 90% of the period.
+  The cell switch misses by 154 ps on ideal clocks at 124 endpoints (the
+  meter, the hold bound of the port gate remainder units, a shaper and the
+  stream gate change check) and by 69 ps by the estimate, whose latest path
+  is in the meter. See ``doc/timing.rst``.
 * The clock-crossing bounds (one core period on the data path between any
   two clocks) are met in synthesis by both variants and in OpenROAD's timer
   on the drive bridge's netlist, but no layout has applied them, so no

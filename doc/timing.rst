@@ -1364,6 +1364,12 @@ two hold offsets and the clamp meet in one mux. The line clocks meet with
 at least 215 ps (``xgmii_rx1``), the outputs with 789 ps, and the 143,954
 crossing endpoints with at least 691 ps (``gmii_tx`` to ``core``).
 
+After these runs stage 2 also registers which hold offset is lower, so
+stage 3 picks between the two clamped hold bounds by a flag. Alone at
+2,340 ps the unit then meets by 71 ps on ideal clocks and by 63 ps by the
+estimate, and the latest path of the estimate lies outside it. Neither
+variant has been synthesized with this change.
+
 Notes
 -----
 
