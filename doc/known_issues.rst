@@ -60,15 +60,13 @@ Features not built
   by ``tb_mac_merge_gmii``), which follows from the standard's larger
   minimum fragment.
 * Timing at the slow corner with every unit in (``make synth``), with 40 ps
-  of clock uncertainty and loaded ports, on commit cdbe912: the drive bridge
-  meets the core clock by 134 ps on ideal clocks and 324 ps by the estimate
-  of the layout, with synthesis aimed at 90% of the period. The cell switch
-  misses (4,470 core endpoints, worst -549 ps on ideal clocks and -603 ps by
-  the estimate). Its worst path lies inside a port gate remainder unit
-  (``elapsed3_q`` to ``hold_limited_o``), whose RTL is unchanged since the
-  run that missed by 172 ps, but the miss now passes the point where
-  synthesis gives up the clock, so the store and the tx tracker miss with
-  it. See ``doc/timing.rst``.
+  of clock uncertainty and loaded ports, on the RTL of commit dce351e: the
+  drive bridge meets the core clock by 175 ps on ideal clocks and 391 ps by
+  the estimate of the layout, with synthesis aimed at 90% of the period.
+  The cell switch misses by 154 ps on ideal clocks at 124 endpoints (the
+  meter, the hold bound of the port gate remainder units, a shaper and the
+  stream gate change check) and by 69 ps by the estimate, whose latest path
+  is in the meter. See ``doc/timing.rst``.
 * The clock-crossing bounds (one core period on the data path between any
   two clocks) are met in synthesis by both variants and in OpenROAD's timer
   on the drive bridge's netlist, but no layout has applied them, so no
@@ -81,6 +79,20 @@ Each of these is in ``dv/known_failures.txt``.
 
 * ``tb_psfp_step_ends`` and ``tb_psfp_bridge_step_ends`` (seed 1): a stream
   gate change just after a time step lands late (LR-11, under policing).
+* ``tb_gate_remain_cycles`` (seeds 1 to 3) finds three departures from the
+  gates specification, each below the rule, so that a gate or hold is
+  taken as nearer than it is:
+
+  * The earliest change time bound of cycles 3 to 303 after a request reads
+    1 ns low in about half of those cycles, as if t0 were taken without its
+    fraction of a nanosecond.
+  * In the first 5 cycles of an entry, a run or hold rise more than
+    2^20 - 1 ns past the entry's end reads as ending 2^20 - 1 ns after the
+    entry's start. A gate open for 30 ms reads about 1,048,574 ns there
+    instead of 2^24 - 1.
+  * ``hold_limited`` is clear while the next hold rise is more than 2^24 - 1
+    ns away, although the running list has a hold entry and the rule gives
+    ``hold_remain`` capped with ``hold_limited`` set.
 * Branch coverage below 90% in ``make ci`` (see above), listed as
   ``coverage.<variant>.branches`` so that the target reports the miss and
   fails only on a build, a run or a count that fails.
