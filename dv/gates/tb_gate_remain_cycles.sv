@@ -113,6 +113,42 @@ module tb_gate_remain_cycles;
       "edges"
   };
 
+  // Named checks, each counted on its own. The last two take the figures of
+  // a run longer than 2^20 - 1 ns early in its entry and of a hold rise past
+  // the cap out of remain and the hold checks, so that the summary names
+  // them apart.
+  typedef enum int {
+    C_OPEN,             // gate states of port 0
+    C_DISABLED,         // all ones on a disabled port
+    C_GENERATION,       // gate generation
+    C_CHANGE,           // change accepted at the modelled Tc
+    C_REMAIN,           // remain
+    C_HOLD_LIMITED,     // hold_limited
+    C_HOLD_REMAIN,      // hold_remain
+    C_HOLD_HIGH,        // hold_remain 0 while hold is high
+    C_PREPARE,          // earliest change time, remain and hold_remain
+    C_COUNTS,           // minimum exact checks
+    C_ENTRY_START_RUN,  // first cycles of an entry, run from its start past 2^20 - 1 ns
+    C_FAR_HOLD,         // hold figures with the next rise past 2^24 - 1 ns
+    C_CHECKS
+  } check_e;
+
+  localparam string CHECK_NAME[C_CHECKS] = '{
+      "open",
+      "disabled",
+      "generation",
+      "change_time",
+      "remain",
+      "hold_limited",
+      "hold_remain",
+      "hold_high",
+      "prepare_bound",
+      "min_counts",
+      "entry_start_run",
+      "far_hold_rise"
+  };
+  localparam longint ENTRY_START_NS = 22;  // about the first 8 cycles of an entry
+
   localparam int SCENARIOS = 5;
   localparam int MIN_SCENARIO_CHECKS = 5000;
   localparam string SCENARIO_NAME[SCENARIOS] = '{
@@ -138,11 +174,13 @@ module tb_gate_remain_cycles;
   time_bcast_t bcast;
 
   int errors;
+  int check_count[C_CHECKS];
+  int check_failures[C_CHECKS];
   int kind_checks[K_KINDS];
   int scenario;
   int scenario_checks[SCENARIOS];
   int either_checks;  // checks that accept more than one value
-  int max_reports = 80;
+  int max_reports = 20;  // failures printed per check
 
   initial begin
     clk = 1'b0;
@@ -286,8 +324,7 @@ module tb_gate_remain_cycles;
   int running;  // list in force, -1 before the first
   int pending;  // list of the change in progress, -1 when none
   longint request_cycle;  // cycle of t0
-  longint prepare_ns;  // t0 + MARGIN
-  logic [31:0] prepare_frac;
+  longint prepare_ns;  // t0 + MARGIN, t0 in whole ns
   longint change_ns;  // Tc
   longint changed_cycle;  // first cycle of the running list
   longint step_rise_cycle;  // first cycle with step_pending high
@@ -411,16 +448,25 @@ module tb_gate_remain_cycles;
     scenario_checks[scenario]++;
   endfunction
 
-  function automatic void compare(string what, int p, longint got, expect_t want);
+  // Count one check of id, and return 1 for a failure that is still to be
+  // printed
+  function automatic bit tally(check_e id, bit pass);
+    check_count[id]++;
+    if (pass) return 1'b0;
+    errors++;
+    check_failures[id]++;
+    return check_failures[id] <= max_reports;
+  endfunction
+
+  function automatic void compare(string what, int p, longint got, expect_t want, check_e id);
+    bit pass;
     if (want.other < 0 && want.third < 0) count_kind(want.kind);
     else either_checks++;
-    if (got == want.value || (want.other >= 0 && got == want.other) ||
-        (want.third >= 0 && got == want.third))
-      return;
-    errors++;
-    if (errors < max_reports)
+    pass = got == want.value || (want.other >= 0 && got == want.other) ||
+        (want.third >= 0 && got == want.third);
+    if (tally(id, pass))
       $error(
-          "cycle %0d port %0d at %0d ns (frac %08h): %s %0d, expected %0d%s%s (%s)",
+          "cycle %0d port %0d at %0d ns (frac %08h): %s %0d, expected %0d%s%s (%s, %s)",
           cycle,
           p,
           now_ns,
@@ -434,7 +480,8 @@ module tb_gate_remain_cycles;
           (want.third >= 0) ? $sformatf(
               " or %0d", want.third
           ) : "",
-          KIND_NAME[want.kind]
+          KIND_NAME[want.kind],
+          CHECK_NAME[id]
       );
   endfunction
 
@@ -448,11 +495,14 @@ module tb_gate_remain_cycles;
   endfunction
 
   // Expected remain of gate g and hold_remain in this cycle. valid tells
-  // whether the pending list's run table counts as built.
-  function automatic void expected_port0(bit valid, bit whole_run, output logic [7:0] open,
-                                         output longint remain[8], output check_kind_e kind[8],
-                                         output bit limited, output longint hold_value,
-                                         output check_kind_e hold_kind);
+  // whether the pending list's run table counts as built. entry_run[g] and
+  // hold_entry_run mark a figure taken from the running list, early in an
+  // entry, whose close or rise lies more than 2^20 - 1 ns after the entry's
+  // start.
+  function automatic void expected_port0(
+      bit valid, bit whole_run, output logic [7:0] open, output longint remain[8],
+      output check_kind_e kind[8], output bit entry_run[8], output bit limited,
+      output longint hold_value, output check_kind_e hold_kind, output bit hold_entry_run);
     longint since;
     bit preparing;
     bit preparing_hold;
@@ -460,15 +510,21 @@ module tb_gate_remain_cycles;
     bit step_bound;
     longint start;
     longint entry_end;
+    longint entry_start;
     int entry;
+    bit early;
+    bit hold_long;
     since = (request_cycle >= 0) ? cycle - request_cycle : -1;
     is_pending = pending >= 0 && since >= PENDING_FIRST && now_ns < change_ns;
     preparing = pending >= 0 && since >= PREPARE_FIRST && since <= PREPARE_LAST;
     preparing_hold = pending >= 0 && since >= PREPARE_HOLD_FIRST && since <= PREPARE_LAST;
     step_bound = step_waiting && cycle >= step_rise_cycle + STEP_BOUND_FIRST;
+    early = 1'b0;
     if (running >= 0) begin
       locate(running, now_ns, start, entry, entry_end);
       open = l_gates[running][entry];
+      entry_start = start + l_offset[running][entry];
+      early = now_ns - entry_start < ENTRY_START_NS;
     end else begin
       open = admin_shown;
     end
@@ -476,8 +532,11 @@ module tb_gate_remain_cycles;
     for (int g = 0; g < 8; g++) begin
       longint best;
       check_kind_e best_kind;
+      bit long_run;
       best = INF;
       best_kind = K_NO_LIST;
+      long_run = 1'b0;
+      entry_run[g] = 1'b0;
       if (!open[g]) begin
         remain[g] = 0;
         kind[g]   = K_CLOSED;
@@ -489,6 +548,7 @@ module tb_gate_remain_cycles;
         best_kind = K_OPEN_ALWAYS;
         if (close != INF) begin
           best_kind = K_OWN;
+          long_run  = close - entry_start > RUN_MAX;
           if (close > entry_end + RUN_MAX) begin
             close = entry_end + RUN_MAX;
             best_kind = K_RUN_SATURATED;
@@ -508,8 +568,9 @@ module tb_gate_remain_cycles;
           take(best, best_kind, ((advance_cycle + ADMIN_CLOSE_CYCLES - cycle) * 711) / 256,
                K_ADMIN);
       end
-      if (preparing) take(best, best_kind, left_to(prepare_ns, prepare_frac), K_PREPARE);
+      if (preparing) take(best, best_kind, left_to(prepare_ns), K_PREPARE);
       if (step_bound) take(best, best_kind, left_to(step_at), K_STEP);
+      entry_run[g] = early && long_run && (best_kind == K_OWN || best_kind == K_RUN_SATURATED);
       if (best >= REMAIN_ALL) begin
         if (best != INF) best_kind = K_CAP;
         best = REMAIN_ALL;
@@ -520,6 +581,7 @@ module tb_gate_remain_cycles;
 
     hold_value = INF;
     hold_kind  = K_HOLD_NONE;
+    hold_long  = 1'b0;
     if (running >= 0) begin
       if (l_level[running][entry]) begin
         hold_value = 0;
@@ -529,6 +591,7 @@ module tb_gate_remain_cycles;
         rise = hold_after(running, start, entry);
         if (rise != INF) begin
           hold_kind = K_HOLD_OWN;
+          hold_long = rise - entry_start > RUN_MAX;
           if (rise > entry_end + RUN_MAX) begin
             rise = entry_end + RUN_MAX;
             hold_kind = K_RUN_SATURATED;
@@ -538,11 +601,11 @@ module tb_gate_remain_cycles;
       end
     end
     if (preparing_hold)
-      take(hold_value, hold_kind, left_to(prepare_ns, prepare_frac) - ADVANCE - HOLD_EARLY,
-           K_PREPARE_HOLD);
+      take(hold_value, hold_kind, left_to(prepare_ns) - ADVANCE - HOLD_EARLY, K_PREPARE_HOLD);
     if (is_pending)
       take(hold_value, hold_kind, left_to(change_ns) - ADVANCE - HOLD_EARLY, K_CHANGE);
     if (step_bound) take(hold_value, hold_kind, left_to(step_at), K_STEP_HOLD);
+    hold_entry_run = early && hold_long && (hold_kind == K_HOLD_OWN || hold_kind == K_RUN_SATURATED);
     limited = hold_value != INF;
     if (!limited) hold_value = REMAIN_ALL;
     else if (hold_value < 0) hold_value = 0;
@@ -562,9 +625,15 @@ module tb_gate_remain_cycles;
     logic [7:0] open;
     longint remain[3][8];  // run from the first entry's end, from Tc, table not built
     check_kind_e kind[3][8];
+    bit entry_run[3][8];
     bit limited;
     longint hold_value;
     check_kind_e hold_kind;
+    bit hold_entry_run;
+    check_e hold_check;
+    check_e limited_check;
+    bit open_pass;
+    bit limited_pass;
     bit blank;
     bit settled;
     bit walk_open;
@@ -574,9 +643,12 @@ module tb_gate_remain_cycles;
       check_all_ones(0);
       return;
     end
-    expected_port0(1'b1, 1'b0, open, remain[0], kind[0], limited, hold_value, hold_kind);
-    expected_port0(1'b1, 1'b1, open, remain[1], kind[1], limited, hold_value, hold_kind);
-    expected_port0(1'b0, 1'b0, open, remain[2], kind[2], limited, hold_value, hold_kind);
+    expected_port0(1'b1, 1'b0, open, remain[0], kind[0], entry_run[0], limited, hold_value,
+                   hold_kind, hold_entry_run);
+    expected_port0(1'b1, 1'b1, open, remain[1], kind[1], entry_run[1], limited, hold_value,
+                   hold_kind, hold_entry_run);
+    expected_port0(1'b0, 1'b0, open, remain[2], kind[2], entry_run[2], limited, hold_value,
+                   hold_kind, hold_entry_run);
     since = (request_cycle >= 0) ? cycle - request_cycle : -1;
     walk_open = pending >= 0 && since <= WALK_LAST;
     blank = (changed_cycle >= 0 && cycle - changed_cycle < BLANK_CYCLES) ||
@@ -586,82 +658,83 @@ module tb_gate_remain_cycles;
         (step_cycle >= 0 && cycle - step_cycle >= BLANK_CYCLES &&
          cycle - step_cycle < 2 * BLANK_CYCLES);
 
-    if (status[0].open !== open) begin
-      errors++;
-      if (errors < max_reports)
-        $error(
-            "cycle %0d at %0d ns: open %02h, expected %02h", cycle, now_ns, status[0].open, open
-        );
-      return;
-    end
+    open_pass = status[0].open === open;
+    if (tally(C_OPEN, open_pass))
+      $error("cycle %0d at %0d ns: open %02h, expected %02h", cycle, now_ns, status[0].open, open);
+    if (!open_pass) return;
+
     for (int g = 0; g < 8; g++) begin
       expect_t want;
+      check_e  id;
+      id = C_REMAIN;
+      if (kind[0][g] == K_PREPARE) id = C_PREPARE;
+      else if (entry_run[0][g]) id = C_ENTRY_START_RUN;
       want = '{value: remain[0][g], other: -1, third: -1, kind: kind[0][g]};
       if (remain[1][g] != remain[0][g]) want.other = remain[1][g];
       if (walk_open && remain[2][g] != remain[0][g]) want.third = remain[2][g];
       if (blank) want.third = 0;
       else if (settled && want.other < 0 && want.third < 0) want.kind = K_SETTLED;
       if (want.other < 0 && want.third < 0 && edge_cycle(since)) count_kind(K_EDGE);
-      compare($sformatf("remain[%0d]", g), 0, longint'(status[0].remain[g]), want);
+      compare($sformatf("remain[%0d]", g), 0, longint'(status[0].remain[g]), want, id);
     end
+
+    // hold figures
+    hold_check = C_HOLD_REMAIN;
+    limited_check = C_HOLD_LIMITED;
+    if (hold_kind == K_PREPARE_HOLD) hold_check = C_PREPARE;
+    else if (hold_entry_run) hold_check = C_ENTRY_START_RUN;
+    else if (hold_kind == K_CAP) hold_check = C_FAR_HOLD;
+    if (hold_check != C_HOLD_REMAIN) limited_check = hold_check;
 
     // While the run table read settles, hold_remain may read 0 with the
     // limit set.
     if (blank && runs[0].hold_limited === 1'b1 && runs[0].hold_remain == '0) begin
       either_checks++;
-    end else if (runs[0].hold_limited !== limited) begin
-      errors++;
-      if (errors < max_reports)
+    end else begin
+      expect_t want;
+      limited_pass = runs[0].hold_limited === limited;
+      if (tally(limited_check, limited_pass))
         $error(
-            "cycle %0d at %0d ns: hold_limited %0b, expected %0b (%s)",
+            "cycle %0d at %0d ns: hold_limited %0b, expected %0b (%s, %s)",
             cycle,
             now_ns,
             runs[0].hold_limited,
             limited,
-            KIND_NAME[hold_kind]
+            KIND_NAME[hold_kind],
+            CHECK_NAME[limited_check]
         );
-    end else if (!limited) begin
-      expect_t want;
-      want = '{value: REMAIN_ALL, other: -1, third: -1, kind: K_HOLD_NONE};
-      if (edge_cycle(since)) count_kind(K_EDGE);
-      compare("hold_remain", 0, longint'(runs[0].hold_remain), want);
-    end else begin
-      expect_t want;
-      want = '{value: hold_value, other: -1, third: blank ? 0 : -1, kind: hold_kind};
+      if (!limited) want = '{value: REMAIN_ALL, other: -1, third: -1, kind: K_HOLD_NONE};
+      else want = '{value: hold_value, other: -1, third: blank ? 0 : -1, kind: hold_kind};
       if (hold_value == 0 && want.kind == K_HOLD_OWN) want.kind = K_HOLD_HIGH;
-      if (want.third < 0 && edge_cycle(since)) count_kind(K_EDGE);
-      compare("hold_remain", 0, longint'(runs[0].hold_remain), want);
+      if (limited_pass) begin
+        if (want.third < 0 && edge_cycle(since)) count_kind(K_EDGE);
+        compare("hold_remain", 0, longint'(runs[0].hold_remain), want, hold_check);
+      end
     end
-    if (status[0].hold && runs[0].hold_remain != 0) begin
-      errors++;
-      if (errors < max_reports)
-        $error(
-            "cycle %0d at %0d ns: hold high with hold_remain %0d",
-            cycle,
-            now_ns,
-            runs[0].hold_remain
-        );
-    end
+    if (tally(C_HOLD_HIGH, !status[0].hold || runs[0].hold_remain == 0))
+      $error(
+          "cycle %0d at %0d ns: hold high with hold_remain %0d", cycle, now_ns, runs[0].hold_remain
+      );
   endtask
 
   task automatic check_all_ones(int p);
     expect_t want;
     want = '{value: REMAIN_ALL, other: -1, third: -1, kind: K_DISABLED};
-    if (status[p].open !== 8'hff || status[p].hold !== 1'b0 || runs[p].hold_limited !== 1'b0) begin
-      errors++;
-      if (errors < max_reports)
-        $error(
-            "cycle %0d port %0d disabled: open %02h hold %0b limited %0b",
-            cycle,
-            p,
-            status[p].open,
-            status[p].hold,
-            runs[p].hold_limited
-        );
-    end
+    if (tally(
+            C_DISABLED,
+            status[p].open === 8'hff && status[p].hold === 1'b0 && runs[p].hold_limited === 1'b0
+        ))
+      $error(
+          "cycle %0d port %0d disabled: open %02h hold %0b limited %0b",
+          cycle,
+          p,
+          status[p].open,
+          status[p].hold,
+          runs[p].hold_limited
+      );
     for (int g = 0; g < 8; g++)
-      compare($sformatf("remain[%0d]", g), p, longint'(status[p].remain[g]), want);
-    compare("hold_remain", p, longint'(runs[p].hold_remain), want);
+      compare($sformatf("remain[%0d]", g), p, longint'(status[p].remain[g]), want, C_DISABLED);
+    compare("hold_remain", p, longint'(runs[p].hold_remain), want, C_DISABLED);
   endtask
 
   // A write counts from the cycle of its ready. Note that the register
@@ -675,13 +748,10 @@ module tb_gate_remain_cycles;
     if (rst_n && init_done) begin
       // requests and writes of port 0
       if (taken(CONFIG_CHANGE) && reg_req.wdata[0]) begin
-        longint floor_ns;
         request_cycle = cycle;
         prepare_ns = now_ns + MARGIN;
-        prepare_frac = now_frac;
-        floor_ns = prepare_ns + longint'(prepare_frac != 0);
-        change_ns = (a_base >= floor_ns) ? a_base :
-            a_base + ((floor_ns - a_base + a_cycle - 1) / a_cycle) * a_cycle;
+        change_ns = (a_base >= prepare_ns) ? a_base :
+            a_base + ((prepare_ns - a_base + a_cycle - 1) / a_cycle) * a_cycle;
         pending = new_list(change_ns);
         quiet_from = cycle + 301;
         expected_generation++;
@@ -745,18 +815,14 @@ module tb_gate_remain_cycles;
       end
 
       // gate generation, from the cycle it is due
-      if (generation_cycle >= 0 && cycle == generation_cycle - 1 &&
-          generation[0] == expected_generation) begin
-        errors++;
+      if (generation_cycle >= 0 && cycle == generation_cycle - 1 && tally(
+              C_GENERATION, generation[0] != expected_generation
+          ))
         $error("cycle %0d: generation %0d shown a cycle early", cycle, generation[0]);
-      end
-      if (cycle >= generation_cycle && generation[0] != expected_generation) begin
-        errors++;
-        if (errors < max_reports)
-          $error(
-              "cycle %0d: generation %0d, expected %0d", cycle, generation[0], expected_generation
-          );
-      end
+      if (cycle >= generation_cycle && tally(C_GENERATION, generation[0] == expected_generation))
+        $error(
+            "cycle %0d: generation %0d, expected %0d", cycle, generation[0], expected_generation
+        );
 
       check_all_ones(1);
       if (cycle > blank_until) check_port0();
@@ -813,16 +879,12 @@ module tb_gate_remain_cycles;
     reg_write(0, CONFIG_CHANGE, 1);
     wait_cycles(320);
     reg_read(0, CHANGE_ERROR, low);
-    if (low != errors_before) begin
-      errors++;
+    if (tally(C_CHANGE, low == errors_before))
       $error("change to a list of %0d entries counted as an error", a_length);
-    end
     reg_read(0, CHANGE_NS, low);
     reg_read(0, CHANGE_SEC_LO, high);
-    if (longint'(high) * BILLION + longint'(low) != change_ns) begin
-      errors++;
+    if (tally(C_CHANGE, longint'(high) * BILLION + longint'(low) == change_ns))
       $error("change time %0d, expected %0d", longint'(high) * BILLION + longint'(low), change_ns);
-    end
   endtask
 
   function automatic longint next_start_of(int id, longint after);
@@ -931,7 +993,12 @@ module tb_gate_remain_cycles;
   endtask
 
   initial begin
+    string failing;
     errors = 0;
+    for (int c = 0; c < C_CHECKS; c++) begin
+      check_count[c] = 0;
+      check_failures[c] = 0;
+    end
     void'($value$plusargs("max_reports=%d", max_reports));
     either_checks = 0;
     for (int k = 0; k < K_KINDS; k++) kind_checks[k] = 0;
@@ -996,21 +1063,30 @@ module tb_gate_remain_cycles;
     for (int k = 0; k < K_KINDS; k++) begin
       $display("%-16s %0d exact checks (at least %0d)", KIND_NAME[k], kind_checks[k],
                MIN_CHECKS[k]);
-      if (kind_checks[k] < MIN_CHECKS[k]) begin
-        errors++;
+      if (tally(C_COUNTS, kind_checks[k] >= MIN_CHECKS[k]))
         $error("too few exact checks of %s", KIND_NAME[k]);
-      end
     end
     for (int k = 0; k < SCENARIOS; k++) begin
       $display("%-22s %0d exact checks", SCENARIO_NAME[k], scenario_checks[k]);
-      if (scenario_checks[k] < MIN_SCENARIO_CHECKS) begin
-        errors++;
+      if (tally(C_COUNTS, scenario_checks[k] >= MIN_SCENARIO_CHECKS))
         $error("too few exact checks in %s", SCENARIO_NAME[k]);
-      end
     end
     $display("%0d checks accepting one of several values", either_checks);
+
+    for (int c = 0; c < C_CHECKS; c++) begin
+      if (c != C_COUNTS && tally(C_COUNTS, check_count[c] > 0))
+        $error("check %s never ran", CHECK_NAME[c]);
+    end
+
+    // named checks and the summary line
+    $display("%-16s %9s %9s", "check", "count", "failures");
+    for (int c = 0; c < C_CHECKS; c++) begin
+      $display("%-16s %9d %9d", CHECK_NAME[c], check_count[c], check_failures[c]);
+      if (check_failures[c] != 0)
+        failing = {failing, $sformatf(" %s=%0d", CHECK_NAME[c], check_failures[c])};
+    end
     if (errors == 0) $display("PASS tb_gate_remain_cycles");
-    else $display("FAIL tb_gate_remain_cycles: %0d errors", errors);
+    else $display("FAIL tb_gate_remain_cycles: %0d errors,%s", errors, failing);
     $finish;
   end
 
