@@ -81,20 +81,17 @@ Each of these is in ``dv/known_failures.txt``.
 
 * ``tb_psfp_step_ends`` and ``tb_psfp_bridge_step_ends`` (seed 1): a stream
   gate change just after a time step lands late (LR-11, under policing).
-* ``tb_gate_remain_cycles`` (seeds 1 to 3) finds three departures from the
-  gates specification, each below the rule, so that a gate or hold is
-  taken as nearer than it is:
+* ``tb_gate_remain_cycles`` (seeds 1 to 3) finds two departures from the
+  gates specification, each counted by a check of its own:
 
-  * The earliest change time bound of cycles 3 to 303 after a request reads
-    1 ns low in about half of those cycles, as if t0 were taken without its
-    fraction of a nanosecond.
-  * In the first 5 cycles of an entry, a run or hold rise more than
-    2^20 - 1 ns past the entry's end reads as ending 2^20 - 1 ns after the
-    entry's start. A gate open for 30 ms reads about 1,048,574 ns there
-    instead of 2^24 - 1.
-  * ``hold_limited`` is clear while the next hold rise is more than 2^24 - 1
-    ns away, although the running list has a hold entry and the rule gives
-    ``hold_remain`` capped with ``hold_limited`` set.
+  * ``entry_start_run``: in the first 5 cycles of an entry, a close or hold
+    rise more than 2^20 - 1 ns after the entry's start reads as 2^20 - 1 ns
+    after that start, below the rule. A gate open for 30 ms reads about
+    1,048,574 ns there instead of 2^24 - 1.
+  * ``far_hold_rise``: ``hold_limited`` is clear while the next hold rise
+    is more than 2^24 - 1 ns away, although the running list has a hold
+    entry and the rule gives ``hold_remain`` capped with ``hold_limited``
+    set.
 * Branch coverage below 90% in ``make ci`` (see above), listed as
   ``coverage.<variant>.branches`` so that the target reports the miss and
   fails only on a build, a run or a count that fails.
