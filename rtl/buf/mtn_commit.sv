@@ -590,7 +590,21 @@ module mtn_commit
   // registers and not from the FIFOs' read muxes.
   assign a_valid = a_valid_q;
 
-  copy_count_t a_count;
+  staged_entry_t a_next;
+  copy_count_t   a_count;
+
+  always_comb begin
+    a_next = '{frame: a, count: a_count};
+    if (a_load) begin
+      if (a_fast) begin
+        a_next = fast_head;
+      end else if (a_express) begin
+        a_next = express_head;
+      end else begin
+        a_next = other_head;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -604,17 +618,57 @@ module mtn_commit
       if (a_load) begin
         a_fast_q    <= a_fast;
         a_express_q <= a_express;
-        if (a_fast) begin
-          a       <= fast_head.frame;
-          a_count <= fast_head.count;
-        end else if (a_express) begin
-          a       <= express_head.frame;
-          a_count <= express_head.count;
-        end else begin
-          a       <= other_head.frame;
-          a_count <= other_head.count;
-        end
+        a           <= a_next.frame;
+        a_count     <= a_next.count;
       end
+    end
+  end
+
+  // LIMITS OF THE ADMITTED CLASS
+  // The class and its limits are taken from the configuration one cycle
+  // ahead of admission, and reloaded every cycle while the frame waits. A
+  // register write therefore reaches admission one cycle after the registers,
+  // still ahead of its write response. The limits of every candidate are
+  // formed before the load decision, which only picks one of them.
+  typedef struct packed {
+    logic [NUM_CLASSES-1:0] tclass;     // one-hot
+    logic                   sched;
+    logic [COUNT_W:0]       cell_room;  // CELL_LIMIT less the frame's cells, signed
+    count_t                 entry_limit;
+    count_t                 entry_reserve;
+  } class_limits_t;
+
+  function automatic class_limits_t limits_of(input class_t tclass, input frame_cells_t cells);
+    return '{
+        tclass: NUM_CLASSES'(1) << tclass,
+        sched: cfg_i.sched[tclass],
+        cell_room: {1'b0, cfg_i.cell_limit[tclass]} - (COUNT_W + 1)'(cells),
+        entry_limit: cfg_i.entry_limit[tclass],
+        entry_reserve: cfg_i.entry_reserve[tclass]
+    };
+  endfunction
+
+  class_limits_t a_limits_q;
+  class_limits_t a_limits_d;
+
+  always_comb begin
+    a_limits_d = limits_of(a.dec.tclass, a.rec.cells);
+    if (a_load) begin
+      if (a_fast) begin
+        a_limits_d = limits_of(fast_head.frame.dec.tclass, fast_head.frame.rec.cells);
+      end else if (a_express) begin
+        a_limits_d = limits_of(express_head.frame.dec.tclass, express_head.frame.rec.cells);
+      end else begin
+        a_limits_d = limits_of(other_head.frame.dec.tclass, other_head.frame.rec.cells);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      a_limits_q <= '0;
+    end else begin
+      a_limits_q <= a_limits_d;
     end
   end
 
@@ -632,6 +686,11 @@ module mtn_commit
       .a_removed_i        (a_count.removed),
       .a_fast_i           (a_fast_q),
       .a_express_i        (a_express_q),
+      .a_class_i          (a_limits_q.tclass),
+      .a_sched_i          (a_limits_q.sched),
+      .a_cell_room_i      (a_limits_q.cell_room),
+      .a_entry_limit_i    (a_limits_q.entry_limit),
+      .a_entry_reserve_i  (a_limits_q.entry_reserve),
       .a_move_o           (a_move),
       .express_room_o     (express_enqueue_room),
       .other_room_o       (other_enqueue_room),
@@ -680,6 +739,8 @@ module mtn_commit
               rst_ni)
   `MTN_ASSERT_NEVER(LookupStaysDead, done.valid && done.lookup && (frer_drop || frer_loop), clk_i,
                     rst_ni)
+  `MTN_ASSERT(LimitsInStep, a_valid && $stable(cfg_i) |-> (a_limits_q == limits_of(a.dec.tclass, a.rec.cells)),
+              clk_i, rst_ni)
   `MTN_ASSERT(PlannedCopies, done.valid && !done.no_dest |-> (staged_count.planned != '0), clk_i,
               rst_ni)
 

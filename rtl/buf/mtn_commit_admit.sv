@@ -14,16 +14,21 @@ module mtn_commit_admit
     input store_cfg_t cfg_i,
 
     // frame of admission, held until it moves
-    input  logic                a_valid_i,
-    input  staged_frame_t       a_i,
-    input  logic          [3:0] a_planned_i,  // copy count D
-    input  logic          [3:0] a_kept_i,     // copies left by recovery
-    input  logic          [3:0] a_removed_i,  // copies removed by recovery
-    input  logic                a_fast_i,  // the frame came from an express lane of a 10G port
-    input  logic                a_express_i,  // the frame came from an express lane of a 1G port
-    output logic                a_move_o,
-    output logic                express_room_o,  // a frame of a 1G express lane may be loaded
-    output logic                other_room_o,  // a frame of another lane may be loaded
+    input  logic                            a_valid_i,
+    input  staged_frame_t                   a_i,
+    input  logic          [            3:0] a_planned_i,  // copy count D
+    input  logic          [            3:0] a_kept_i,  // copies left by recovery
+    input  logic          [            3:0] a_removed_i,  // copies removed by recovery
+    input  logic                            a_fast_i,  // the frame came from an express lane of a 10G port
+    input  logic                            a_express_i,  // the frame came from an express lane of a 1G port
+    input  logic          [NUM_CLASSES-1:0] a_class_i,  // one-hot
+    input  logic                            a_sched_i,
+    input  logic          [      COUNT_W:0] a_cell_room_i,  // CELL_LIMIT less the frame's cells, signed
+    input  count_t                          a_entry_limit_i,
+    input  count_t                          a_entry_reserve_i,
+    output logic                            a_move_o,
+    output logic                            express_room_o,  // a frame of a 1G express lane may be loaded
+    output logic                            other_room_o,  // a frame of another lane may be loaded
 
     // admission state
     input logic                                  pool_room_i,
@@ -153,15 +158,52 @@ module mtn_commit_admit
   logic         [        3:0] refused_count;
   logic         [        3:0] pool_count;
   logic         [        3:0] pool_wishes;
+  logic         [        3:0] res_count;
   logic         [        3:0] accept_count;
+  logic         [        3:0] over_count;
+  logic         [        3:0] unserved;
+  logic         [  N_PORTS:0] pool_left_ports;  // bit k set: room for more than k entries
   logic                       dropped;
   logic                       counted;
+  count_t       [N_PORTS-1:0] class_cells;
+  count_t       [N_PORTS-1:0] class_entries;
+  count_t       [N_PORTS-1:0] class_res_entries;
 
   assign dec = a.dec;
   assign rec = a.rec;
   assign tclass = dec.tclass;
   assign pool_left = (cfg_i.entry_pool > entry_pool_used_i) ?
       cfg_i.entry_pool - entry_pool_used_i : '0;
+
+  // Ones of a port mask, summed as a tree to keep the adders short
+  function automatic logic [3:0] count_ports(input logic [N_PORTS-1:0] bits);
+    logic [N_PORTS-1:0][3:0] sums;
+    for (int unsigned p = 0; p < N_PORTS; p++) begin
+      sums[p] = 4'(bits[p]);
+    end
+    for (int unsigned step = 1; step < N_PORTS; step = 2 * step) begin
+      for (int unsigned p = 0; p + step < N_PORTS; p = p + 2 * step) begin
+        sums[p] = sums[p] + sums[p+step];
+      end
+    end
+    return sums[0];
+  endfunction
+
+  // Counts of the frame's class, selected by the one-hot class
+  always_comb begin
+    class_cells       = '0;
+    class_entries     = '0;
+    class_res_entries = '0;
+    for (int unsigned p = 0; p < N_PORTS; p++) begin
+      for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+        if (a_class_i[c]) begin
+          class_cells[p]       = class_cells[p] | queue_cells_i[p][c];
+          class_entries[p]     = class_entries[p] | queue_entries_i[p][c];
+          class_res_entries[p] = class_res_entries[p] | res_entries_i[p][c];
+        end
+      end
+    end
+  end
 
   // Reserve cells taken during reception move to the pool when the frame may
   // no longer use them: it is yellow, policing changed its class, or
@@ -171,16 +213,15 @@ module mtn_commit_admit
 
   always_comb begin
     logic       res_ok;
-    logic [3:0] below;
     logic       no_entry;
     reason   = a.reason;
     res_add  = 1'b0;
     pool_add = 1'b0;
 
     // The lane's standing reserve cell is charged like any other now.
-    res_ok = cfg_i.sched[tclass] && !a.yellow && !res_move;
+    res_ok = a_sched_i && !a.yellow && !res_move;
     for (int unsigned p = 0; p < N_PORTS; p++) begin
-      if (dec.dest[p] && !res_room_i[p][tclass]) begin
+      if (dec.dest[p] && ((res_room_i[p] & a_class_i) == '0)) begin
         res_ok = 1'b0;
       end
     end
@@ -198,32 +239,29 @@ module mtn_commit_admit
     reason_before_queues = reason;
     pool_room = (pool_left >= count_t'(N_PORTS)) ? 4'(N_PORTS) : 4'(pool_left);
     for (int unsigned p = 0; p < N_PORTS; p++) begin
-      limit_ok[p] = dec.dest[p] &&
-          (queue_entries_i[p][tclass] < cfg_i.entry_limit[tclass]) &&
-          ((queue_cells_i[p][tclass] + count_t'(rec.cells)) <= cfg_i.cell_limit[tclass]);
-      res_entry[p] = limit_ok[p] && cfg_i.sched[tclass] && !a.yellow &&
-          (res_entries_i[p][tclass] < cfg_i.entry_reserve[tclass]);
+      limit_ok[p] = dec.dest[p] && (class_entries[p] < a_entry_limit_i) &&
+          ($signed({1'b0, class_cells[p]}) <= $signed(a_cell_room_i));
+      res_entry[p] = limit_ok[p] && a_sched_i && !a.yellow &&
+          (class_res_entries[p] < a_entry_reserve_i);
       pool_wish[p] = limit_ok[p] && !res_entry[p];
     end
 
-    // The pool entries go to the lowest ports that want one. Every port
-    // counts the wishes below it on its own, to avoid a carry chain across
-    // the ports.
+    // The pool entries go to the lowest ports that want one. The room is
+    // kept as a thermometer that each wishing port shifts down by one, so no
+    // port waits for a count of the ports below it.
+    for (int unsigned k = 0; k <= N_PORTS; k++) begin
+      pool_left_ports[k] = (pool_room > 4'(k));
+    end
     for (int unsigned p = 0; p < N_PORTS; p++) begin
-      below = '0;
-      for (int unsigned q = 0; q < p; q++) begin
-        below = below + 4'(pool_wish[q]);
+      pool_entry[p] = pool_wish[p] && pool_left_ports[0];
+      if (pool_wish[p]) begin
+        pool_left_ports = pool_left_ports >> 1;
       end
-      pool_entry[p] = pool_wish[p] && (below < pool_room);
     end
-    pool_wishes  = '0;
-    accept_count = '0;
-    for (int unsigned p = 0; p < N_PORTS; p++) begin
-      pool_wishes  = pool_wishes + 4'(pool_wish[p]);
-      accept_count = accept_count + 4'(res_entry[p]);
-    end
-    pool_count = (pool_wishes < pool_room) ? pool_wishes : pool_room;
-    accept_count = accept_count + pool_count;
+    pool_wishes  = count_ports(pool_wish);
+    res_count    = count_ports(res_entry);
+    pool_count   = (pool_wishes < pool_room) ? pool_wishes : pool_room;
+    accept_count = res_count + pool_count;
 
     accept = res_entry | pool_entry;
     no_entry = (res_entry == '0) && ((pool_wish == '0) || (pool_room == '0));
@@ -237,12 +275,11 @@ module mtn_commit_admit
   assign counted = (reason == DROP_RX_ERROR) || (reason == DROP_PORT_RESET) ||
       (reason == DROP_NO_DEST) || (reason == DROP_FILTER) || (reason == DROP_CONGESTION);
 
-  always_comb begin
-    refused_count = '0;
-    for (int unsigned p = 0; p < N_PORTS; p++) begin
-      refused_count = refused_count + 4'(refused[p]);
-    end
-  end
+  // The refused copies are those over a queue limit and the pool wishes
+  // past the room, counted beside the accept mask and not after it.
+  assign over_count    = count_ports(dec.dest[N_PORTS-1:0] & ~limit_ok);
+  assign unserved      = (pool_wishes > pool_room) ? pool_wishes - pool_room : '0;
+  assign refused_count = (reason_before_queues == DROP_NONE) ? over_count + unserved : '0;
 
   assign copies  = dropped ? '0 : accept_count;
 
@@ -279,7 +316,8 @@ module mtn_commit_admit
   assign other_room_o = other_free && other_soon;
 
   logic unused_fields;
-  assign unused_fields = ^{cfg_i.cell_pool, cfg_i.cell_reserve, rec.complete, rec.has_dec,
+  assign unused_fields = ^{cfg_i.cell_pool, cfg_i.cell_reserve, cfg_i.sched, cfg_i.cell_limit,
+                           cfg_i.entry_limit, cfg_i.entry_reserve, rec.complete, rec.has_dec,
                            rec.flushed, rec.eop_error, rec.truncated};
 
   assign ft_next_o = a_move;
@@ -530,6 +568,17 @@ module mtn_commit_admit
   `MTN_ASSERT(EveryCopyCounted, a_valid && !whole_drop |->
               (a_planned_i == a_kept_i + a_removed_i) &&
               (a_kept_i == 4'($countones(dec.dest[N_PORTS-1:0]))), clk_i, rst_ni)
+  `MTN_ASSERT(RefusedCounted, a_valid |-> (refused_count == 4'($countones(refused))), clk_i,
+              rst_ni)
+  `MTN_ASSERT(ClassOneHot, a_valid |-> $onehot(a_class_i), clk_i, rst_ni)
+
+  // The cell limit is compared against the room left by the frame, which is
+  // the same as adding its cells to the queue's only while that sum fits.
+  for (genvar p = 0; p < N_PORTS; p++) begin : g_cells_fit
+    `MTN_ASSERT_NEVER(QueueCellsFit, a_valid && dec.dest[p] &&
+                      (class_cells[p] > count_t'('1) - count_t'(rec.cells)), clk_i, rst_ni)
+  end
+
   `MTN_ASSERT(EventAddsUp, a_move |->
               (5'(copies) + 5'(stat_dropped) + 5'(stat_refused) + 5'(stat_removed) ==
                5'(a_planned_i)), clk_i, rst_ni)
