@@ -211,6 +211,12 @@ scheduled classes, the reserve and the limit per port for each class, and
 the two pool sizes. Reserves and limits apply to every port (the host port
 included) with the same values.
 
+Commit reads ``SCHED``, ``CELL_LIMIT``, ``ENTRY_LIMIT`` and ``ENTRY_RESERVE``
+one cycle ahead of admission. A write of one of them applies to every frame
+admitted from the cycle after the store answers the write, and a frame
+admitted in the cycle of the answer is judged by the old value. The switch
+gives the write response after that cycle.
+
 Cells
 ^^^^^
 
