@@ -79,17 +79,12 @@ Each of these is in ``dv/known_failures.txt``.
 
 * ``tb_psfp_step_ends`` and ``tb_psfp_bridge_step_ends`` (seed 1): a stream
   gate change just after a time step lands late (LR-11, under policing).
-* ``tb_gate_remain_cycles`` (seeds 1 to 3) finds two departures from the
-  gates specification, each counted by a check of its own:
-
-  * ``entry_start_run``: in the first 5 cycles of an entry, a close or hold
-    rise more than 2^20 - 1 ns after the entry's start reads as 2^20 - 1 ns
-    after that start, below the rule. A gate open for 30 ms reads about
-    1,048,574 ns there instead of 2^24 - 1.
-  * ``far_hold_rise``: ``hold_limited`` is clear while the next hold rise
-    is more than 2^24 - 1 ns away, although the running list has a hold
-    entry and the rule gives ``hold_remain`` capped with ``hold_limited``
-    set.
+* ``tb_gate_remain_cycles`` (seeds 1 to 3, check ``entry_start_run``): in
+  the first 5 cycles of an entry, a close or hold rise more than 2^20 - 1 ns
+  after the entry's start reads as 2^20 - 1 ns after that start, below the
+  rule, because the remainder unit still works from the previous entry's
+  row. A gate open for 30 ms reads about 1,048,574 ns there instead of
+  2^24 - 1.
 * Branch coverage below 90% in ``make ci`` (see above), listed as
   ``coverage.<variant>.branches`` so that the target reports the miss and
   fails only on a build, a run or a count that fails.

@@ -9,52 +9,52 @@ module mtn_gate_remain #(
     localparam int unsigned RUN_W    = mtn_pkg::GATE_RUN_W,
     localparam int unsigned REMAIN_W = mtn_pkg::GATE_REMAIN_W
 ) (
-    input  logic                                                   clk_i,
+    input logic clk_i,
     // The assertion macros sample the reset in their disable condition.
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                                                   rst_ni,
+    input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
     // Only the step fields are used.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  mtn_pkg::time_bcast_t                                   time_bcast_i,
-    input  mtn_gate_pkg::gate_clock_t                              clock_i,
+    input mtn_pkg::time_bcast_t time_bcast_i,
+    input mtn_gate_pkg::gate_clock_t clock_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                                   enable_i,
+    input logic enable_i,
     // position in the running list
-    input  logic                                                   running_i,
-    input  logic                                                   head_slot_i,
-    input  logic                      [ INDEX_W-1:0]               head_index_i,
-    input  mtn_gate_pkg::gate_time_t                               head_start_i,  // cycle start
-    input  logic                                                   restart_i,  // new list or step now
-    input  logic                      [ N_GATES-1:0]               open_next_i,
-    input  logic                                                   hold_next_i,
+    input logic running_i,
+    input logic head_slot_i,
+    input logic [INDEX_W-1:0] head_index_i,
+    input mtn_gate_pkg::gate_time_t head_start_i,  // cycle start
+    input logic restart_i,  // new list or step now
+    input logic [N_GATES-1:0] open_next_i,
+    input logic hold_next_i,
     // lists in the two slots
-    input  logic                      [         1:0][        31:0] slot_cycle_i,
-    input  logic                      [         1:0][        32:0] slot_span_i,
-    input  logic                      [         1:0][ N_GATES-1:0] slot_open_i,
+    input logic [1:0][31:0] slot_cycle_i,
+    input logic [1:0][32:0] slot_span_i,
+    input logic [1:0][N_GATES-1:0] slot_open_i,
     // run tables
-    output logic                                                   row_slot_o,
-    output logic                      [ INDEX_W-1:0]               row_index_o,
-    input  logic                      [        31:0]               row_end_i,
-    input  logic                      [ N_GATES-1:0][   RUN_W-1:0] row_after_i,
-    input  logic                      [   RUN_W-1:0]               row_hold_after_i,
-    input  logic                      [         1:0]               valid_i,
-    input  logic                      [         1:0]               hold_none_i,
-    input  logic                      [         1:0][ N_GATES-1:0][RUN_W-1:0] first_run_i,
+    output logic row_slot_o,
+    output logic [INDEX_W-1:0] row_index_o,
+    input logic [31:0] row_end_i,
+    input logic [N_GATES-1:0][RUN_W-1:0] row_after_i,
+    input logic [RUN_W-1:0] row_hold_after_i,
+    input logic [1:0] valid_i,
+    input logic [1:0] hold_none_i,
+    input logic [1:0][N_GATES-1:0][RUN_W-1:0] first_run_i,
     // pending change
-    input  logic                                                   pending_i,
-    input  logic                                                   change_known_i,
-    input  mtn_gate_pkg::gate_time_t                               change_time_i,
-    input  logic                      [ N_GATES-1:0]               change_gates_i,
-    input  mtn_gate_pkg::gate_time_t                               change_floor_i,
-    input  mtn_gate_pkg::gate_time_t                               accept_time_i,
-    input  logic                      [        31:0]               hold_advance_i,
+    input logic pending_i,
+    input logic change_known_i,
+    input mtn_gate_pkg::gate_time_t change_time_i,
+    input logic [N_GATES-1:0] change_gates_i,
+    input mtn_gate_pkg::gate_time_t change_floor_i,
+    input mtn_gate_pkg::gate_time_t accept_time_i,
+    input logic [31:0] hold_advance_i,
     // admin close, ns from the output cycle
-    input  logic                      [ N_GATES-1:0]               admin_close_i,
-    input  logic                      [REMAIN_W-1:0]               admin_left_i,
-    output logic                      [ N_GATES-1:0][REMAIN_W-1:0] remain_o,
-    output logic                      [REMAIN_W-1:0]               hold_remain_o,
-    output logic                                                   hold_limited_o
+    input logic [N_GATES-1:0] admin_close_i,
+    input logic [REMAIN_W-1:0] admin_left_i,
+    output logic [N_GATES-1:0][REMAIN_W-1:0] remain_o,
+    output logic [REMAIN_W-1:0] hold_remain_o,
+    output logic hold_limited_o
 );
 
   import mtn_gate_pkg::*;
@@ -72,8 +72,8 @@ module mtn_gate_remain #(
     logic [ADD_W-1:0] span;
     if (!later) return '0;
     if (diff.sec[SEC_W-1:4] != '0) return OFFSET_MAX;
-    span = add_wide(ADD_W'(35'(diff.sec[3:0]) * 35'(NS_PER_SEC)), ADD_W'($signed(diff.ns)),
-                    carry_in);
+    span =
+        add_wide(ADD_W'(35'(diff.sec[3:0]) * 35'(NS_PER_SEC)), ADD_W'($signed(diff.ns)), carry_in);
     if (span[ADD_W-1:OFFSET_W-2] != '0) return OFFSET_MAX;
     return offset_t'(span);
   endfunction
@@ -135,14 +135,14 @@ module mtn_gate_remain #(
   // STAGE 1: close offsets from the row, and the time of the output cycle
   // The output cycle is four cycles ahead here, so its time is taken from
   // ahead_time. The elapsed time is then ready a stage before the bounds.
-  tag_t                         tag1_q;
-  offset_t [N_GATES-1:0]        close1_q;
-  offset_t                      hold1_q;
-  offset_t                      change1_q;
-  logic                         late1_q;
-  logic                         now_later1_q;
-  time_diff_t                   now_diff1_q;
-  logic                         now_fraction1_q;
+  tag_t                     tag1_q;
+  offset_t    [N_GATES-1:0] close1_q;
+  offset_t                  hold1_q;
+  offset_t                  change1_q;
+  logic                     late1_q;
+  logic                     now_later1_q;
+  time_diff_t               now_diff1_q;
+  logic                     now_fraction1_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -169,18 +169,18 @@ module mtn_gate_remain #(
   end
 
   // STAGE 2: the change against each close, and the time elapsed
-  flags_t                       tag2_q;
-  offset_t [N_GATES-1:0]        close2_q;
-  offset_t [N_GATES-1:0]        carry2_q;  // Tc plus the run from the new list's first entry
-  logic    [N_GATES-1:0]        beyond2_q;  // the close is at or after Tc
-  logic    [N_GATES-1:0]        wrap2_q;  // the close is at or after the cycle end
-  logic                         extended2_q;  // this cycle ends at Tc, after its regular end
-  offset_t                      hold2_q;
-  offset_t                      change2_q;
-  offset_t                      change_hold2_q;  // Tc less the hold advance
-  logic                         change_first2_q;  // change_hold2_q below hold2_q
-  offset_t                      elapsed2_q;  // from the cycle start to the output cycle
-  logic    [             32:0]  advance_q;
+  flags_t                tag2_q;
+  offset_t [N_GATES-1:0] close2_q;
+  offset_t [N_GATES-1:0] carry2_q;  // Tc plus the run from the new list's first entry
+  logic    [N_GATES-1:0] beyond2_q;  // the close is at or after Tc
+  logic    [N_GATES-1:0] wrap2_q;  // the close is at or after the cycle end
+  logic                  extended2_q;  // this cycle ends at Tc, after its regular end
+  offset_t               hold2_q;
+  offset_t               change2_q;
+  offset_t               change_hold2_q;  // Tc less the hold advance
+  logic                  change_first2_q;  // change_hold2_q below hold2_q
+  offset_t               elapsed2_q;  // from the cycle start to the output cycle
+  logic    [       32:0] advance_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -198,20 +198,20 @@ module mtn_gate_remain #(
       advance_q       <= '0;
     end else begin
       advance_q <= 33'(hold_advance_i) + 33'(HOLD_EARLY_NS);
-      tag2_q    <= '{
+      tag2_q <= '{
           running: tag1_q.running,
           valid: tag1_q.valid,
           slot: tag1_q.slot,
           known: tag1_q.known
       };
-      close2_q  <= close1_q;
+      close2_q <= close1_q;
       change2_q <= change1_q;
       for (int unsigned g = 0; g < N_GATES; g++) begin
         logic [OFFSET_W:0] carried;
         carried = {1'b0, change1_q} + (OFFSET_W + 1)'(first_run_i[!tag1_q.slot][g]);
-        carry2_q[g] <= (carried > (OFFSET_W + 1)'(OFFSET_MAX)) ? OFFSET_MAX : offset_t'(carried);
+        carry2_q[g]  <= (carried > (OFFSET_W + 1)'(OFFSET_MAX)) ? OFFSET_MAX : offset_t'(carried);
         beyond2_q[g] <= (close1_q[g] >= change1_q);
-        wrap2_q[g] <= (close1_q[g] >= offset_t'(slot_cycle_i[tag1_q.slot]));
+        wrap2_q[g]   <= (close1_q[g] >= offset_t'(slot_cycle_i[tag1_q.slot]));
       end
       extended2_q <= late1_q && (change1_q <= offset_t'(slot_span_i[tag1_q.slot]));
       hold2_q <= (hold1_q > offset_t'(advance_q)) ? hold1_q - offset_t'(advance_q) : '0;
@@ -224,17 +224,19 @@ module mtn_gate_remain #(
   end
 
   // STAGE 3: the time left to the earliest close of each gate
-  logic [N_GATES-1:0][REMAIN_W-1:0] left3_q;
-  logic                             known3_q;  // Tc bounds the output cycle
-  logic                             zero3_q;  // the running list has no valid table
-  logic              [REMAIN_W-1:0] hold_left3_q;
+  logic [ N_GATES-1:0][REMAIN_W-1:0] left3_q;
+  logic                              known3_q;  // Tc bounds the output cycle
+  logic                              zero3_q;  // the running list has no valid table
+  logic [REMAIN_W-1:0]               hold_left3_q;
+  logic                              hold_bound3_q;  // a hold rise or Tc bounds hold_remain
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      left3_q      <= '1;
-      known3_q     <= 1'b0;
-      zero3_q      <= 1'b0;
-      hold_left3_q <= '1;
+      left3_q       <= '1;
+      known3_q      <= 1'b0;
+      zero3_q       <= 1'b0;
+      hold_left3_q  <= '1;
+      hold_bound3_q <= 1'b0;
     end else begin
       logic                table_ok;
       logic                hold_none;
@@ -246,24 +248,24 @@ module mtn_gate_remain #(
         logic    at_change;
         offset_t bound;
         close_valid = table_ok && !slot_open_i[tag2_q.slot][g];
-        at_change = tag2_q.known &&
-            (!close_valid || beyond2_q[g] || (wrap2_q[g] && extended2_q));
+        at_change   = tag2_q.known && (!close_valid || beyond2_q[g] || (wrap2_q[g] && extended2_q));
         if (!at_change) bound = close2_q[g];
         else if (!change_gates_i[g] || !valid_i[!tag2_q.slot]) bound = change2_q;
         else bound = carry2_q[g];
         left3_q[g] <= (!at_change && !close_valid) ? '1 : clamp(bound, elapsed2_q);
       end
       known3_q <= tag2_q.known;
-      zero3_q <= tag2_q.running && !tag2_q.valid;
+      zero3_q  <= tag2_q.running && !tag2_q.valid;
       // Both hold bounds are clamped side by side, and the flag of stage 2
       // picks one, to keep the compare out of the subtraction.
-      hold_none = !table_ok || hold_none_i[tag2_q.slot];
+      hold_none   = !table_ok || hold_none_i[tag2_q.slot];
       change_left = clamp(change_hold2_q, elapsed2_q);
-      table_left = clamp(hold2_q, elapsed2_q);
+      table_left  = clamp(hold2_q, elapsed2_q);
       // The new list may set the hold in its first entry.
       if (tag2_q.known && (hold_none || change_first2_q)) hold_left3_q <= change_left;
       else if (hold_none) hold_left3_q <= '1;
       else hold_left3_q <= table_left;
+      hold_bound3_q <= tag2_q.known || !hold_none;
     end
   end
 
@@ -276,6 +278,9 @@ module mtn_gate_remain #(
   logic       [REMAIN_W-1:0] floor_left_q;
   logic       [REMAIN_W-1:0] floor_later_q;  // the floor against later_time
   logic       [REMAIN_W-1:0] floor_hold_left_q;  // the floor less the hold advance
+  logic                      step_on_q;
+  logic                      floor_later_on_q;
+  logic                      floor_hold_on_q;
 
   assign step_at = '{sec: time_bcast_i.step_at_sec, ns: time_bcast_i.step_at_ns};
 
@@ -285,9 +290,16 @@ module mtn_gate_remain #(
       floor_left_q      <= '1;
       floor_later_q     <= '1;
       floor_hold_left_q <= '1;
+      step_on_q         <= 1'b0;
+      floor_later_on_q  <= 1'b0;
+      floor_hold_on_q   <= 1'b0;
     end else begin
-      step_left_q <= time_bcast_i.step_pending ?
-          time_remain(step_at, clock_i.far_time, clock_i.far_sec_next, clock_i.far_fraction) : '1;
+      step_on_q <= time_bcast_i.step_pending;
+      floor_later_on_q <= pending_i;
+      floor_hold_on_q <= floor_later_on_q;
+      step_left_q <= time_bcast_i.step_pending ? time_remain(
+          step_at, clock_i.far_time, clock_i.far_sec_next, clock_i.far_fraction
+      ) : '1;
       floor_left_q <= pending_i ? time_remain(
           change_floor_i, clock_i.far_time, clock_i.far_sec_next, clock_i.far_fraction
       ) : '1;
@@ -347,7 +359,8 @@ module mtn_gate_remain #(
         hold_limited_o <= 1'b1;
       end else begin
         hold_remain_o  <= (hold_outside < hold_left3_q) ? hold_outside : hold_left3_q;
-        hold_limited_o <= (hold_outside != '1) || (hold_left3_q != '1);
+        // Set for every bound that exists, also one too far for 24 bits
+        hold_limited_o <= hold_bound3_q || step_on_q || (!known3_q && floor_hold_on_q);
       end
     end
   end
