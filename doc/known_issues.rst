@@ -79,11 +79,16 @@ Each of these is in ``dv/known_failures.txt``.
 
 * ``tb_psfp_step_ends`` and ``tb_psfp_bridge_step_ends`` (seed 1): a stream
   gate change just after a time step lands late (LR-11, under policing).
+* ``tb_gate_engine`` seed 3, a seed of ``make regress``: in its reset part,
+  ``hold`` of port 1 stays high for 59 cycles (9,003,987,717 to
+  9,003,987,878 ns) where the model has it low, 118 errors. It fails the
+  same way on commit 2d339fd, before this round's gate changes, and has not
+  been traced.
 * ``tb_gate_remain_cycles`` (seeds 1 to 3, check ``entry_start_run``): in
   the first 5 cycles of an entry, a close or hold rise more than 2^20 - 1 ns
   after the entry's start reads as 2^20 - 1 ns after that start, below the
-  rule, because the remainder unit still works from the previous entry's
-  row. A gate open for 30 ms reads about 1,048,574 ns there instead of
+  rule. The previous entry's row is most likely still in the remainder
+  unit's pipeline there (not traced). A gate open for 30 ms reads about 1,048,574 ns there instead of
   2^24 - 1.
 * Branch coverage below 90% in ``make ci`` (see above), listed as
   ``coverage.<variant>.branches`` so that the target reports the miss and
