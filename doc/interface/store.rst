@@ -1130,3 +1130,10 @@ nothing.
      - write-slot order over 300 batches of lanes released in the same
        cycle: express before preemptable before host, and round robin within
        each group from the pointer tracked across batches
+   * - ``tb_store_limit_write``
+     - 1,600 writes of ``ENTRY_LIMIT``, ``CELL_LIMIT``, ``ENTRY_RESERVE`` and
+       ``SCHED`` against one-cell frames of one class from both 10 Gb/s
+       express lanes, with every entry taken from the reserves. Each frame's
+       verdict is predicted from the value in force at its admission, and
+       the checks that a write decides are counted with the answer one cycle
+       before, in the cycle of and one cycle after the admission
