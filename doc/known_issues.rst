@@ -90,6 +90,13 @@ Each of these is in ``dv/known_failures.txt``.
     is more than 2^24 - 1 ns away, although the running list has a hold
     entry and the rule gives ``hold_remain`` capped with ``hold_limited``
     set.
+* ``tb_store_limit_write`` (seeds 1 to 3) fails on the assertion
+  ``LimitsInStep`` of commit. It fires in the cycle before the answer to a
+  write of ``ENTRY_LIMIT``, ``CELL_LIMIT``, ``ENTRY_RESERVE`` or ``SCHED``,
+  mostly when a frame is admitted in that cycle (62 to 83 times a seed in
+  1,600 writes). Every verdict seen at the ports follows the rule of the
+  Admission section, so either the assertion or the staging of the limits
+  is wrong.
 * Branch coverage below 90% in ``make ci`` (see above), listed as
   ``coverage.<variant>.branches`` so that the target reports the miss and
   fails only on a build, a run or a count that fails.
