@@ -81,6 +81,10 @@ Each of these is in ``dv/known_failures.txt``.
 
 * ``tb_psfp_step_ends`` and ``tb_psfp_bridge_step_ends`` (seed 1): a stream
   gate change just after a time step lands late (LR-11, under policing).
+* ``tb_gate_hold_step_pending`` (seeds 1 to 3): after a step into the old
+  list of a pending change, ``hold`` is low for 9 to 11 cycles where a hold
+  entry of the next old cycle or of the new list from Tc is within
+  ``HOLD_ADVANCE`` (see weaknesses).
 * Branch coverage below 90% in ``make ci`` (see above), listed as
   ``coverage.<variant>.branches`` so that the target reports the miss and
   fails only on a build, a run or a count that fails.

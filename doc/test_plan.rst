@@ -522,6 +522,19 @@ own, each with a model written from the standard and the specification.
        point lies at least 31 ns before the next entry start, on both list
        shapes. ``hold`` is checked by the same rule from the first cycle
        after each step.
+   * - ``tb_gate_hold_step_pending``
+     - Both engines run a list that holds for 3,000 ns of its 6,500 ns cycle
+       on one grid. One port takes a change 12 to 14 cycles ahead on that
+       grid, and once it is accepted the time is stepped forward or back to
+       31 to 400 ns before a hold entry of a later old cycle (once beyond
+       reach), or before Tc with a new list that holds from its entry 0,
+       after a first entry of 32 to 300 ns, or not within
+       ``HOLD_ADVANCE``. The filed case (a step edge about 1,420 ns into a
+       hold entry, the point 147 to 295 ns before the hold entry zero to
+       two cycles on) runs on every seed. The other port has no change
+       pending and steps to the same point, and some rounds request no
+       change at all. ``hold`` is checked by the same rule from the first
+       cycle after each step.
    * - ``tb_gate_change_refused``
      - Further ``CONFIG_CHANGE`` requests 2 to 320 cycles after one that is
        taken, pairs two cycles apart, and requests around the acceptance of a

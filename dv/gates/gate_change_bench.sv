@@ -11,6 +11,7 @@ module gate_change_bench #(
   localparam int unsigned SCENARIO_HOLD_CHANGE = 0;
   localparam int unsigned SCENARIO_HOLD_STEP = 1;
   localparam int unsigned SCENARIO_CHANGE_REFUSED = 2;
+  localparam int unsigned SCENARIO_HOLD_STEP_PENDING = 3;
 
   localparam realtime PERIOD = 2.7778ns;
   localparam int N = 2;
@@ -433,6 +434,8 @@ module gate_change_bench #(
   int refusal_errors;
   int deep_change_checks;  // hold resting past the first entry near an acceptance
   int deep_step_checks;  // the same after a step
+  int ahead_pending_checks;  // hold ahead of a clear level after a step with a change pending
+  bit change_at_step[N];  // a change was pending at the last step
   longint accept_cycle[N];  // acceptance of the last change request
   longint step_cycle;  // first cycle after the last step
   logic [15:0] epoch_seen;
@@ -473,6 +476,7 @@ module gate_change_bench #(
         bit want;
         bit got;
         bit ok;
+        bit ahead;
         longint since_step;
         longint since_accept;
         if (pending[p] >= 0 && now_ns >= l_origin[p][pending[p]]) begin
@@ -484,6 +488,9 @@ module gate_change_bench #(
         since_step = cycle - step_cycle;
         since_accept = cycle - accept_cycle[p];
         hold_checks++;
+        ahead = want && !level_at(p, now_ns);
+        if (change_at_step[p] && since_step >= 0 && since_step < NEAR_CYCLES && ahead)
+          ahead_pending_checks++;
 
         // one cycle early or late
         ok = (got === want) || (got === model_last[p]) ||
@@ -750,6 +757,257 @@ module gate_change_bench #(
     end
   endtask
 
+  // HOLD ACROSS STEPS WITH A CHANGE PENDING
+  // Both ports run the same list on one grid. A round requests a change on
+  // one port 12 to 14 gate cycles ahead on that grid and steps the time once
+  // the change is accepted. The point lies before a hold entry of a later
+  // cycle of the old list, or before Tc, or no change is requested. The
+  // other port has no change pending and steps to the same point of the same
+  // list.
+  localparam longint PENDING_CYCLE = 6500;
+  localparam int SHAPE_RUNNING = 2;  // hold 3,000 ns, release 500 ns, set 3,000 ns
+  localparam int SHAPE_HOLD_SECOND = 3;  // hold after a first entry of 32 to 300 ns
+  localparam int SHAPE_HOLD_LATE = 4;  // hold 1,500 ns into the cycle
+  localparam int ROUND_OLD = 0;
+  localparam int ROUND_CHANGE = 1;
+  localparam int ROUND_NONE = 2;
+  localparam int N_ROUNDS = 22;
+
+  longint grid_origin;
+
+  // First start of a gate cycle of the shared grid at or after t
+  function automatic longint grid_after(longint t);
+    return grid_origin +
+        floor_div(t - grid_origin + PENDING_CYCLE - 1, PENDING_CYCLE) * PENDING_CYCLE;
+  endfunction
+
+  // Every shape has the cycle time of the running list, every class open
+  // and a release before the end, so the first entry of shapes 3 and 4
+  // wraps to a clear level.
+  task automatic write_pending_shape(int p, int shape, longint first);
+    gate_op_e ops[4];
+    longint intervals[4];
+    a_shape[p] = shape;
+    if (shape == SHAPE_RUNNING) begin
+      a_length[p] = 3;
+      ops = '{GATE_OP_HOLD, GATE_OP_RELEASE, GATE_OP_SET, GATE_OP_SET};
+      intervals = '{3000, 500, 3000, 0};
+    end else begin
+      a_length[p] = 4;
+      ops = '{GATE_OP_SET, GATE_OP_HOLD, GATE_OP_RELEASE, GATE_OP_SET};
+      intervals[0] = (shape == SHAPE_HOLD_SECOND) ? first : 1500;
+      intervals[1] = 2000;
+      intervals[2] = 1000;
+      intervals[3] = PENDING_CYCLE - intervals[0] - 3000;
+    end
+    a_cycle[p] = 0;
+    for (int i = 0; i < a_length[p]; i++) begin
+      a_gates[p][i] = 8'hff;
+      a_op[p][i] = ops[i];
+      a_interval[p][i] = intervals[i];
+      a_cycle[p] += intervals[i];
+      table_write(p, i, 8'hff, ops[i], intervals[i]);
+    end
+  endtask
+
+  // Offset of the first hold entry of a shape
+  function automatic longint shape_hold(int shape, longint first);
+    if (shape == SHAPE_RUNNING) return 0;
+    if (shape == SHAPE_HOLD_SECOND) return first;
+    return 1500;
+  endfunction
+
+  task automatic start_pending_lists();
+    grid_origin = now_ns + 9_000 + longint'($urandom_range(0, 5000));
+    for (int p = 0; p < N; p++) begin
+      reg_write(p, ADMIN_GATES, 8'hff);
+      reg_write(p, HOLD_ADVANCE, 32'(ADVANCE));
+      reg_write(p, CONTROL, 1);
+      write_pending_shape(p, SHAPE_RUNNING, 0);
+      program_admin(p, grid_origin);
+      reg_write(p, CONFIG_CHANGE, 1);
+      accept_cycle[p] = ready_cycle + ACCEPT_CYCLES;
+      pending[p] = new_list(p, grid_origin);
+    end
+    for (int p = 0; p < N; p++) begin
+      longint change;
+      wait (cycle >= accept_cycle[p] + 8);
+      @(posedge clk);
+      read_change_time(p, change);
+      if (change != grid_origin)
+        $fatal(1, "testbench: first change of port %0d at %0d, not %0d", p, change, grid_origin);
+    end
+    wait_until_ns(grid_origin + 200);
+  endtask
+
+  // The admin list of port p requested on base, and its change time once
+  // accepted. The change must be pending with no error counted.
+  task automatic request_pending(int p, longint base, output longint change);
+    longint low;
+    longint high;
+    logic [31:0] count_before;
+    logic [31:0] count;
+    logic [31:0] state;
+    reg_read(p, CHANGE_ERROR, count_before);
+    program_admin(p, base);
+    reg_write(p, CONFIG_CHANGE, 1);
+    accept_cycle[p] = ready_cycle + ACCEPT_CYCLES;
+    low = change_time(base, a_cycle[p], ready_ns);
+    high = change_time(base, a_cycle[p], ready_ns + 1);
+    pending[p] = new_list(p, low);
+    wait (cycle >= accept_cycle[p] + 8);
+    @(posedge clk);
+    read_change_time(p, change);
+    reg_read(p, STATUS, state);
+    reg_read(p, CHANGE_ERROR, count);
+    if ((change != low && change != high) || !state[STATUS_PENDING] || count != count_before) begin
+      report("ChangeTime", $sformatf(
+             "port %0d: change time %0d (expected %0d), CONFIG_PENDING %0b, %0d errors counted",
+             p,
+             change,
+             low,
+             state[STATUS_PENDING],
+             count - count_before
+             ));
+      change = low;
+    end
+    l_origin[p][pending[p]] = change;
+  endtask
+
+  task automatic pending_step_round(int p, int kind, int shape, longint first, longint distance,
+                                    longint cycles_away, bit in_hold);
+    longint base;
+    longint change;
+    longint command;
+    longint hold_start;
+    longint point;
+    logic [31:0] state;
+    string change_text;
+    string point_text;
+    string round_text;
+    change = INF;
+    if (kind != ROUND_NONE) begin
+      write_pending_shape(p, shape, first);
+      base = grid_after(now_ns + 12 * PENDING_CYCLE);
+      base += longint'($urandom_range(0, 2)) * PENDING_CYCLE;
+      request_pending(p, base, change);
+    end
+
+    // command in a hold entry, as in the filed case, or anywhere in a cycle
+    command = grid_after(now_ns + 100);
+    if (in_hold) command += longint'($urandom_range(300, 600));
+    else command += longint'($urandom_range(0, PENDING_CYCLE - 1));
+    wait_until_ns(command);
+
+    if (kind == ROUND_CHANGE) begin
+      hold_start = change + shape_hold(shape, first);
+      point = change - distance;
+    end else begin
+      hold_start = grid_after(now_ns + STEP_LEAD + 10) + cycles_away * PENDING_CYCLE;
+      point = hold_start - distance;
+      if (hold_start > change - PENDING_CYCLE)
+        $fatal(1, "testbench: step point %0d past the last old cycle before %0d", point, change);
+    end
+    change_text = "no change pending";
+    if (kind != ROUND_NONE) change_text = $sformatf("change to shape %0d at %0d", shape, change);
+    point_text = "Tc";
+    if (kind != ROUND_CHANGE) point_text = $sformatf("a hold entry %0d cycles on", cycles_away);
+    round_text = $sformatf(
+        "port %0d, %s, step of %0d ns to %0d ns before %s",
+        p,
+        change_text,
+        point - (now_ns + STEP_LEAD),
+        distance,
+        point_text
+    );
+    $display("%0t: %s", $time, round_text);
+    change_at_step[p] = kind != ROUND_NONE;
+    step_to(point);
+    wait_until_ns(hold_start + 3300);
+    change_at_step[p] = 1'b0;
+    wait_quiet(20_000);
+    compare_rises(round_text);
+
+    if (kind != ROUND_NONE) begin
+      wait_until_ns(change + 200);
+      reg_read(p, STATUS, state);
+      if (state[STATUS_PENDING] || !state[STATUS_RUNNING])
+        report("ChangeTime", $sformatf(
+               "%s: CONFIG_PENDING %0b and RUNNING %0b after Tc",
+               round_text,
+               state[STATUS_PENDING],
+               state[STATUS_RUNNING]
+               ));
+    end
+    if (a_shape[p] != SHAPE_RUNNING) begin
+      write_pending_shape(p, SHAPE_RUNNING, 0);
+      request_pending(p, grid_after(now_ns + MARGIN + 1000), change);
+      wait_until_ns(change + 200);
+      wait_quiet(20_000);
+      compare_rises($sformatf("port %0d back to shape %0d", p, SHAPE_RUNNING));
+    end
+  endtask
+
+  // The filed case (a step edge about 1,420 ns into a hold entry, the point
+  // 147 to 295 ns before the hold entry 0 to 2 cycles on), random points
+  // before a later old cycle, points before Tc with each new shape, and
+  // steps with no change pending.
+  task automatic hold_step_pending_case();
+    int kind[N_ROUNDS];
+    int shape[N_ROUNDS];
+    longint first[N_ROUNDS];
+    longint distance[N_ROUNDS];
+    longint away[N_ROUNDS];
+    bit in_hold[N_ROUNDS];
+    int order[N_ROUNDS];
+    for (int i = 0; i < N_ROUNDS; i++) begin
+      kind[i] = (i < 10) ? ROUND_OLD : (i < 19) ? ROUND_CHANGE : ROUND_NONE;
+      shape[i] = SHAPE_RUNNING;
+      first[i] = 0;
+      distance[i] = longint'($urandom_range(31, 400));
+      away[i] = longint'($urandom_range(0, 2));
+      in_hold[i] = 1'b1;
+      if (i < 3) begin
+        distance[i] = longint'($urandom_range(147, 295));
+        away[i] = i;
+      end else if (i < 10) begin
+        away[i] = longint'($urandom_range(0, 11)) - 2;
+        in_hold[i] = $urandom_range(0, 1);
+        if (i == 9) distance[i] = longint'($urandom_range(401, 1500));
+      end else if (i < 19) begin
+        shape[i]   = SHAPE_RUNNING + (i - 10) / 3;
+        in_hold[i] = $urandom_range(0, 1);
+        if (shape[i] == SHAPE_HOLD_SECOND) begin
+          first[i] = longint'($urandom_range(32, 300));
+          distance[i] = longint'($urandom_range(31, 400 - first[i] > 31 ? 400 - first[i] : 31));
+          if (i == 15) distance[i] = 400 - first[i] + longint'($urandom_range(40, 300));
+        end
+      end
+      order[i] = i;
+    end
+    for (int i = N_ROUNDS - 1; i > 0; i--) begin
+      int j;
+      int swap;
+      j = $urandom_range(0, i);
+      swap = order[i];
+      order[i] = order[j];
+      order[j] = swap;
+    end
+    start_pending_lists();
+    foreach (order[i]) begin
+      int k;
+      k = order[i];
+      pending_step_round($urandom_range(0, 1), kind[k], shape[k], first[k], distance[k], away[k],
+                         in_hold[k]);
+    end
+    if (ahead_pending_checks < 100) begin
+      report("HoldAfterStep", $sformatf(
+             "only %0d checks of a hold ahead of a clear level after a step with a change pending",
+             ahead_pending_checks
+             ));
+    end
+  endtask
+
   // REFUSED REQUESTS
   // A request while a change is pending (from its own request on) is refused
   // and counted within two cycles, and changes nothing else. Each round takes
@@ -968,6 +1226,7 @@ module gate_change_bench #(
     refusal_errors = 0;
     deep_change_checks = 0;
     deep_step_checks = 0;
+    ahead_pending_checks = 0;
     reg_req = '0;
     tbl_req = '0;
     now_ns = 5 * BILLION + longint'($urandom_range(0, 1_000_000));
@@ -995,6 +1254,7 @@ module gate_change_bench #(
       model_rises_seen[p] = 0;
       hold_rises_seen[p] = 0;
       quiet_cycles[p] = 0;
+      change_at_step[p] = 1'b0;
     end
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
@@ -1012,6 +1272,7 @@ module gate_change_bench #(
         start_lists();
         hold_step_case();
       end
+      SCENARIO_HOLD_STEP_PENDING: hold_step_pending_case();
       default: change_refused_case();
     endcase
 
@@ -1024,6 +1285,11 @@ module gate_change_bench #(
     $display(
         "hold checks %0d (%0d wrong), near an acceptance %0d and after a step %0d past the first entry",
         hold_checks, wrong_cycles, deep_change_checks, deep_step_checks);
+    if (SCENARIO == SCENARIO_HOLD_STEP_PENDING)
+      $display(
+          "hold checks ahead of a clear level after a step with a change pending %0d",
+          ahead_pending_checks
+      );
     $display("hold rises %0d and %0d, the rule gives %0d and %0d", hold_rises[0], hold_rises[1],
              model_rises[0], model_rises[1]);
     $display(

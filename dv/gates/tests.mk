@@ -6,3 +6,5 @@ SEEDS_tb_gate_hold_step := 1 2 3
 DUT_tb_gate_hold_step := mtn_gates
 SEEDS_tb_gate_change_refused := 1 2 3
 DUT_tb_gate_change_refused := mtn_gates
+SEEDS_tb_gate_hold_step_pending := 1 2 3
+DUT_tb_gate_hold_step_pending := mtn_gates
