@@ -8,3 +8,5 @@ SEEDS_tb_gate_change_refused := 1 2 3
 DUT_tb_gate_change_refused := mtn_gates
 SEEDS_tb_gate_remain_cycles := 1 2 3
 DUT_tb_gate_remain_cycles := mtn_gates
+SEEDS_tb_gate_hold_step_pending := 1 2 3
+DUT_tb_gate_hold_step_pending := mtn_gates
