@@ -638,13 +638,14 @@ module mtn_commit
     count_t                 entry_reserve;
   } class_limits_t;
 
-  function automatic class_limits_t limits_of(input class_t tclass, input frame_cells_t cells);
+  function automatic class_limits_t limits_of(input store_cfg_t cfg, input class_t tclass,
+                                              input frame_cells_t cells);
     return '{
         tclass: NUM_CLASSES'(1) << tclass,
-        sched: cfg_i.sched[tclass],
-        cell_room: {1'b0, cfg_i.cell_limit[tclass]} - (COUNT_W + 1)'(cells),
-        entry_limit: cfg_i.entry_limit[tclass],
-        entry_reserve: cfg_i.entry_reserve[tclass]
+        sched: cfg.sched[tclass],
+        cell_room: {1'b0, cfg.cell_limit[tclass]} - (COUNT_W + 1)'(cells),
+        entry_limit: cfg.entry_limit[tclass],
+        entry_reserve: cfg.entry_reserve[tclass]
     };
   endfunction
 
@@ -652,14 +653,16 @@ module mtn_commit
   class_limits_t a_limits_d;
 
   always_comb begin
-    a_limits_d = limits_of(a.dec.tclass, a.rec.cells);
+    a_limits_d = limits_of(cfg_i, a.dec.tclass, a.rec.cells);
     if (a_load) begin
       if (a_fast) begin
-        a_limits_d = limits_of(fast_head.frame.dec.tclass, fast_head.frame.rec.cells);
+        a_limits_d = limits_of(cfg_i, fast_head.frame.dec.tclass, fast_head.frame.rec.cells);
       end else if (a_express) begin
-        a_limits_d = limits_of(express_head.frame.dec.tclass, express_head.frame.rec.cells);
+        a_limits_d = limits_of(
+            cfg_i, express_head.frame.dec.tclass, express_head.frame.rec.cells
+        );
       end else begin
-        a_limits_d = limits_of(other_head.frame.dec.tclass, other_head.frame.rec.cells);
+        a_limits_d = limits_of(cfg_i, other_head.frame.dec.tclass, other_head.frame.rec.cells);
       end
     end
   end
@@ -739,7 +742,10 @@ module mtn_commit
               rst_ni)
   `MTN_ASSERT_NEVER(LookupStaysDead, done.valid && done.lookup && (frer_drop || frer_loop), clk_i,
                     rst_ni)
-  `MTN_ASSERT(LimitsInStep, a_valid && $stable(cfg_i) |-> (a_limits_q == limits_of(a.dec.tclass, a.rec.cells)),
+  // The configuration goes in as an argument, so that it is sampled as the
+  // other operands are.
+  `MTN_ASSERT(LimitsInStep,
+              a_valid && $stable(cfg_i) |-> (a_limits_q == limits_of(cfg_i, a.dec.tclass, a.rec.cells)),
               clk_i, rst_ni)
   `MTN_ASSERT(PlannedCopies, done.valid && !done.no_dest |-> (staged_count.planned != '0), clk_i,
               rst_ni)
