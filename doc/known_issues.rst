@@ -22,16 +22,6 @@ Features not built
   the other top-level tests run in the simulator only, and ``make
   coverage-full`` (part of ``make regress``) adds some of them.
   ``coverage-full`` has not been run. No exclusion is written yet.
-* ``make ci`` misses its budget. The last ``.ci/run`` (commit 643f549),
-  pinned to 6 of the 8 cores, took 38.3 minutes and 220 CPU-minutes against
-  180, of which coverage took 47 and the mutants 13. A run pinned to two
-  cores beside it was stopped after 70 minutes with lint, coverage, the
-  mutants and the short perf runs done and 17 of its 203 test runs, so the
-  time on two cores is not measured. At 220 CPU-minutes it would need about two hours
-  there. The simulator now runs one thread a run, which halved the CPU time
-  of a whole-switch test, but the runs added this round and the coverage
-  benches took that back. A further cut needs shorter top-level tests or a
-  faster coverage build.
 * The express latency budget of the egress specification, with every lane
   of the switch loaded, sums to 498.8 ns at 10 Gb/s against 500 ns, which
   leaves no margin, and to 3,766 ns at 1 Gb/s against 2 us. At 1 Gb/s the
@@ -60,13 +50,14 @@ Features not built
   by ``tb_mac_merge_gmii``), which follows from the standard's larger
   minimum fragment.
 * Timing at the slow corner with every unit in (``make synth``), with 40 ps
-  of clock uncertainty and loaded ports, on the RTL of commit dce351e: the
-  drive bridge meets the core clock by 175 ps on ideal clocks and 391 ps by
+  of clock uncertainty and loaded ports, on the RTL of commit e6d45e9: the
+  drive bridge meets the core clock by 209 ps on ideal clocks and 349 ps by
   the estimate of the layout, with synthesis aimed at 90% of the period.
-  The cell switch misses by 154 ps on ideal clocks at 124 endpoints (the
-  meter, the hold bound of the port gate remainder units, a shaper and the
-  stream gate change check) and by 69 ps by the estimate, whose latest path
-  is in the meter. See ``doc/timing.rst``.
+  The cell switch misses by 69 ps on ideal clocks at 150 endpoints (the hold
+  bound of the port gate remainder units, the credit loop of the shapers
+  and the host transmit FIFO's read on ``m_axis_tready_i``) and by 40 ps by
+  the estimate, whose latest path is a shaper's credit loop. Each of these
+  paths needs one more register. See ``doc/timing.rst``.
 * The clock-crossing bounds (one core period on the data path between any
   two clocks) are met in synthesis by both variants and in OpenROAD's timer
   on the drive bridge's netlist, but no layout has applied them, so no
@@ -79,11 +70,9 @@ Each of these is in ``dv/known_failures.txt``.
 
 * ``tb_psfp_step_ends`` and ``tb_psfp_bridge_step_ends`` (seed 1): a stream
   gate change just after a time step lands late (LR-11, under policing).
-* ``tb_gate_engine`` seed 3, a seed of ``make regress``: in its reset part,
-  ``hold`` of port 1 stays high for 59 cycles (9,003,987,717 to
-  9,003,987,878 ns) where the model has it low, 118 errors. It fails the
-  same way on commit 2d339fd, before this round's gate changes, and has not
-  been traced.
+* ``tb_gate_engine`` seed 3, a seed of ``make regress``: ``hold`` rises at
+  a change acceptance for an old entry that the extension to Tc removes
+  (see the gates section).
 * ``tb_gate_remain_cycles`` (seeds 1 to 3, check ``entry_start_run``): in
   the first 5 cycles of an entry, a close or hold rise more than 2^20 - 1 ns
   after the entry's start reads as 2^20 - 1 ns after that start, below the
@@ -317,11 +306,11 @@ Gates and scheduler
   No test covers this.
 * At a change acceptance the timeline takes the first hold level of its
   lookahead before Tc as the next rise, even when the extension of the old
-  list's last cycle to Tc removes that entry, so ``hold`` can rise up to
-  ``HOLD_ADVANCE`` before an entry that never runs. This was seen with an
-  extension of 2,000 ns and ``HOLD_ADVANCE`` 400 ns, at any advance, in an
-  early version of ``tb_sched_hold_step_change``. No test in the suite
-  reaches it.
+  list's cycle to Tc removes that entry. ``hold`` is then high from that
+  entry's start less ``HOLD_ADVANCE`` until Tc, at any advance, 0
+  included. ``tb_gate_engine`` seed 3, a seed of ``make regress``, reaches
+  it (118 errors, about 119 cycles on port 1). A mend would drop the rise
+  when the walk finds the cycle that ends at Tc.
 * After a time step of about 1.7 x 10^9 s, a change requested right away
   gave a ``remain`` of 1,068,434 ns where the close was 20,593 ns ahead, the
   unsafe direction (``tb_sched`` seed 8, a seed outside CI, not traced).
