@@ -244,8 +244,9 @@ Configuration change
 Software writes the admin list through the table interface and the admin
 registers, then writes 1 to ``CONFIG_CHANGE``. The engine takes the request
 in the cycle in which the write's ``ready`` is high. We call the time of
-that cycle, in whole nanoseconds with its fraction dropped, t0. It refuses the request, counts it in ``CONFIG_CHANGE_ERROR`` within two
-cycles and changes nothing else in these cases:
+that cycle, in whole nanoseconds with its fraction dropped, t0. It refuses
+the request, counts it in ``CONFIG_CHANGE_ERROR`` within two cycles and
+changes nothing else in these cases:
 
 * ``GATE_CONTROL.ENABLE`` is clear, a change is pending, a time step is
   pending or being placed, the RAM sweep after reset has not finished, or

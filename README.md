@@ -121,7 +121,7 @@ and calls it with one job per core. `.ci/run` ends with a line `N passed, N
 failed` that counts every test run of `test`, `perf-short` and `coverage`. A
 run listed in `dv/known_failures.txt` fails without failing CI, so it is
 reported on a line of its own and not counted as failed. Any other failure
-fails CI.
+fails CI. The simulator runs one thread a run.
 
 CI runs each test on the seeds of its `SEEDS_<test>`: every top-level test
 and the longer unit tests on one seed, the other unit tests on two to four.
@@ -130,18 +130,6 @@ and the longer unit tests on one seed, the other unit tests on two to four.
 (`coverage-full`) and any proof too long for CI (`FORMAL_REGRESS_RUNS`, empty
 today). A release passes both. `make regress` has not had a complete run on
 this tree.
-
-The last `.ci/run` of this tree before its final fixes (commit 643f549),
-in a clean clone with an empty HOME and pinned to 6 of the 8 cores, took
-38.3 minutes and 220 CPU-minutes, against the 180 CPU-minutes aimed at. It
-found two failing runs, whose testbenches are now fixed (`tb_mm_rx`
-expected the old lane 4 stamp, and `tb_sched_dr10` counted the express
-copies that the drain's new lists return late, as the specification says). A run pinned to two cores was started beside it on the
-other two cores and stopped after 70 minutes, when it had finished lint,
-coverage, the mutants and the short perf runs and 17 of its 203 test runs,
-so the time on two cores is not measured. At 220 CPU-minutes it would need about
-two hours there, past the 100 minutes aimed at (`doc/known_issues.rst`).
-The simulator runs one thread a run.
 
 The top-level tests of the cell switch share one testbench top,
 `dv/top/tb_top.sv`, which runs the test named by `+TEST=<name>`. Each test is
@@ -183,10 +171,11 @@ runs check zero loss and every assertion, but their figures are not results.
 The figures below were measured by the make target named in each row. The
 targets are those of the requirements. The `synth` row with every module
 kept and the `tb_perf_linerate_*` rows come from runs before this tree's
-changes, the other `synth` rows from this tree, and the
+changes, the other `synth` rows from commit e6d45e9 of this tree, and the
 full-size `tb_perf_tsn_1518` and `tb_perf_tsn_mixed` runs from commit
-da700f1 of this tree. The `test`, `perf-short` and `coverage` rows come
-from the last CI run of this tree (commit 643f549).
+da700f1. The `test` and `perf-short` rows come from the CI run of commit
+643f549, and the `coverage` and `.ci/run` rows from the CI runs named in
+them.
 
 | Result | Measured | Target | Make target (test) |
 |---|---|---|---|
@@ -204,13 +193,13 @@ from the last CI run of this tree (commit 643f549).
 | Latency statistics against the model | exact, also across offset steps | exact | `test` (`tb_top_ptp_step`, every top-level test) |
 | Per-stream invariant, frames times copies against copies sent plus drops | exact in every top-level test, buffer exhaustion with replicated copies included | exact | `test` (`tb_top_exhaust`, `tb_top_exhaust_frer`, every top-level test) |
 | Destination-keyed streams with random keys accepted | 1,024 of 1,024 | all | `test` (`tb_top_streams`) |
-| Core clock, worst setup slack at the slow corner, ideal clocks, with 40 ps of clock uncertainty and loaded ports | drive bridge +175 ps (+391 ps by the estimate of the layout, synthesis aimed at 90% of the period); cell switch -154 ps (124 endpoints, worst in the meter; -69 ps by the estimate) (`doc/timing.rst`) | no negative slack | `synth`, met for the drive bridge, missed for the cell switch |
-| Line clocks, worst setup slack | +215 ps or more | no negative slack | `synth` |
-| Clock crossings, worst slack against one core period (2,778 ps) on the data path | drive bridge +803 ps at 17,197 endpoints, cell switch +691 ps at 143,954 endpoints, none failing | no negative slack | `synth` |
+| Core clock, worst setup slack at the slow corner, ideal clocks, with 40 ps of clock uncertainty and loaded ports | drive bridge +209 ps (+349 ps by the estimate of the layout, synthesis aimed at 90% of the period); cell switch -69 ps (150 endpoints in the port gate remainder units, the shapers and the host transmit FIFO; -40 ps by the estimate) (`doc/timing.rst`) | no negative slack | `synth`, met for the drive bridge, missed for the cell switch |
+| Line clocks, worst setup slack | +568 ps or more | no negative slack | `synth` |
+| Clock crossings, worst slack against one core period (2,778 ps) on the data path | drive bridge +858 ps at 17,199 endpoints, cell switch +698 ps at 143,954 endpoints, none failing | no negative slack | `synth` |
 | Size of the cell switch, drive bridge, every module kept | 3,057,283 cells, 714,742 flops and 795 macros; 825,427 cells, 201,041 flops and 173 macros, before the lane crossings moved into RAM | | `synth` (`SYN_HIERARCHY=units`) |
-| Size of the cell switch and the drive bridge on this tree, flat | 2,640,874 cells, 596,234 of them registers, 942,849 um2; 751,846 cells, 178,577 registers, 225,518 um2 (estimate of the layout) | | `synth` |
+| Size of the cell switch and the drive bridge on this tree, flat | 2,659,979 cells, 601,746 of them registers, 947,064 um2; 760,040 cells, 179,773 registers, 226,632 um2 (estimate of the layout) | | `synth` |
 | Line and branch coverage of the RTL (each arm of if, case and ?: is a branch), over `tb_top_smoke` or `tb_bridge_regs` and eleven unit benches | cell switch 93.3% and 88.9%, drive bridge 93.9% and 89.5% | 90% each | `coverage`, lines met, branches missed |
-| `.ci/run` | 17.2 minutes and 131 CPU-minutes on 8 cores (commit 42f0ecb, clean clone, empty HOME); 2 cores not measured | 100 min on 2 cores, 30 min on 8, 180 CPU-minutes | `ci`, met on 8 cores |
+| `.ci/run` | 62.0 minutes and 123 CPU-minutes pinned to 2 cores (commit 54cdf18, clean clone) | 100 min on 2 cores, 30 min on 8, 180 CPU-minutes | `ci`, met |
 
 The `tb_perf_linerate_*` runs have gates, preemption and replication off,
 and the `tb_perf_tsn_*` runs have them on. Of the 76 mutants of
