@@ -638,6 +638,8 @@ module mtn_commit
     count_t                 entry_reserve;
   } class_limits_t;
 
+  // Only the fields of one class are read.
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic class_limits_t limits_of(input store_cfg_t cfg, input class_t tclass,
                                               input frame_cells_t cells);
     return '{
@@ -648,6 +650,7 @@ module mtn_commit
         entry_reserve: cfg.entry_reserve[tclass]
     };
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   class_limits_t a_limits_q;
   class_limits_t a_limits_d;
