@@ -15,9 +15,9 @@ Features not built
 * ``make coverage`` runs in ``make ci`` over one harness run of each
   variant (``tb_top_smoke``, ``tb_bridge_regs``) and eleven unit benches,
   because under Verilator at ``-O0`` the harnesses and benches run about ten
-  times slower than in the simulator. Lines reach 93.3% (cell switch) and
-  93.9% (drive bridge), but branches miss 90% at 88.9% and 89.5%, most of
-  the misses in the store (80.5% of its branches). ``tb_psfp`` is left out
+  times slower than in the simulator. Lines reach 93.1% (cell switch) and
+  93.7% (drive bridge), but branches miss 90% at 88.9% and 89.4%, most of
+  the misses in the store. ``tb_psfp`` is left out
   (see the policing section). The MAC merge benches, ``tb_bridge_ring`` and
   the other top-level tests run in the simulator only, and ``make
   coverage-full`` (part of ``make regress``) adds some of them.
