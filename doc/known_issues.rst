@@ -304,6 +304,14 @@ Gates and scheduler
   such entries before Tc that the lookahead holds, passed or not, still
   count in ``hold`` until the lookahead has been walked again past them.
   No test covers this.
+* The gate change bench (``tb_gate_hold_step_pending`` and its
+  neighbours) counts the rises of ``hold`` by the rule without the 6 ns by
+  which ``hold`` may rise early, while its cycle check allows them. A step
+  that lands between 400 and 406 ns before a hold entry, with
+  ``HOLD_ADVANCE`` 400 ns, can then count one rise too many against a
+  design that keeps ``hold`` high. This was seen when the bench's processes,
+  and so its random streams, were rearranged (seed 3, both ports, 14 rises
+  against 15), not on its CI seeds.
 * At a change acceptance the timeline takes the first hold level of its
   lookahead before Tc as the next rise, even when the extension of the old
   list's cycle to Tc removes that entry. ``hold`` is then high from that
