@@ -73,12 +73,6 @@ Each of these is in ``dv/known_failures.txt``.
 * ``tb_gate_engine`` seed 3, a seed of ``make regress``: ``hold`` rises at
   a change acceptance for an old entry that the extension to Tc removes
   (see the gates section).
-* ``tb_gate_remain_cycles`` (seeds 1 to 3, check ``entry_start_run``): in
-  the first 5 cycles of an entry, a close or hold rise more than 2^20 - 1 ns
-  after the entry's start reads as 2^20 - 1 ns after that start, below the
-  rule. The previous entry's row is most likely still in the remainder
-  unit's pipeline there (not traced). A gate open for 30 ms reads about
-  1,048,574 ns there instead of 2^24 - 1.
 * Branch coverage below 90% in ``make ci`` (see above), listed as
   ``coverage.<variant>.branches`` so that the target reports the miss and
   fails only on a build, a run or a count that fails.

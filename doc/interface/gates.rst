@@ -90,6 +90,8 @@ truth:
 
 * A run that goes on for more than 2^20 - 1 ns past the end of the current
   entry counts as ending there.
+* In the first 5 cycles of an entry, a run that goes on for more than
+  2^20 - 1 ns past the entry's start counts as ending there.
 * In the first 8 cycles of a new oper list (from the cycle of
   ``changed_o``) and in the first 8 cycles after a step, a class may report
   0 while the run table's read passes its pipeline. The value is exact from

@@ -114,9 +114,9 @@ module tb_gate_remain_cycles;
   };
 
   // Named checks, each counted on its own. The last two take the figures of
-  // a run longer than 2^20 - 1 ns early in its entry and of a hold rise past
-  // the cap out of remain and the hold checks, so that the summary names
-  // them apart.
+  // a run longer than 2^20 - 1 ns in the first cycles of its entry and of a
+  // hold rise past the cap out of remain and the hold checks, so that the
+  // summary names them apart.
   typedef enum int {
     C_OPEN,             // gate states of port 0
     C_DISABLED,         // all ones on a disabled port
@@ -147,7 +147,7 @@ module tb_gate_remain_cycles;
       "entry_start_run",
       "far_hold_rise"
   };
-  localparam longint ENTRY_START_NS = 22;  // about the first 8 cycles of an entry
+  localparam int ENTRY_START_CYCLES = 5;  // cycles in which a long run ends 2^20 - 1 ns on
 
   localparam int SCENARIOS = 5;
   localparam int MIN_SCENARIO_CHECKS = 5000;
@@ -496,9 +496,9 @@ module tb_gate_remain_cycles;
 
   // Expected remain of gate g and hold_remain in this cycle. valid tells
   // whether the pending list's run table counts as built. entry_run[g] and
-  // hold_entry_run mark a figure taken from the running list, early in an
-  // entry, whose close or rise lies more than 2^20 - 1 ns after the entry's
-  // start.
+  // hold_entry_run mark a figure taken from the running list in the first
+  // cycles of an entry, whose close or rise lies more than 2^20 - 1 ns after
+  // the entry's start and so counts as lying there.
   function automatic void expected_port0(
       bit valid, bit whole_run, output logic [7:0] open, output longint remain[8],
       output check_kind_e kind[8], output bit entry_run[8], output bit limited,
@@ -524,7 +524,9 @@ module tb_gate_remain_cycles;
       locate(running, now_ns, start, entry, entry_end);
       open = l_gates[running][entry];
       entry_start = start + l_offset[running][entry];
-      early = now_ns - entry_start < ENTRY_START_NS;
+      // The k-th cycle of an entry has a time below its start plus k periods.
+      early = ((now_ns - entry_start) << 32) + longint'(now_frac) <
+          ENTRY_START_CYCLES * ((longint'(2) << 32) + longint'(INCR_FRAC));
     end else begin
       open = admin_shown;
     end
@@ -551,6 +553,10 @@ module tb_gate_remain_cycles;
           long_run  = close - entry_start > RUN_MAX;
           if (close > entry_end + RUN_MAX) begin
             close = entry_end + RUN_MAX;
+            best_kind = K_RUN_SATURATED;
+          end
+          if (early && long_run) begin
+            close = entry_start + RUN_MAX;
             best_kind = K_RUN_SATURATED;
           end
           best = left_to(close);
@@ -594,6 +600,10 @@ module tb_gate_remain_cycles;
           hold_long = rise - entry_start > RUN_MAX;
           if (rise > entry_end + RUN_MAX) begin
             rise = entry_end + RUN_MAX;
+            hold_kind = K_RUN_SATURATED;
+          end
+          if (early && hold_long) begin
+            rise = entry_start + RUN_MAX;
             hold_kind = K_RUN_SATURATED;
           end
           hold_value = left_to(rise) - ADVANCE - HOLD_EARLY;
