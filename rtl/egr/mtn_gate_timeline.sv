@@ -223,6 +223,63 @@ module mtn_gate_timeline #(
   end
   assign keep_first = head_valid_q && (count_q != '0) && before_change[0];
 
+  // REMOVED OLD CYCLES
+  // An accepted change removes the old cycles that would start after the
+  // one it extends to Tc and before Tc. These are the cycle starts at or
+  // after X0 = max(A + C, Tc - E), with C and E of the running list. The
+  // inputs hold from the end of the preparation, at least 180 cycles before
+  // the acceptance, so X0 is formed in three stages that take the seconds
+  // of A and Tc from the inputs. The cycles of the head and of the first
+  // item start before A + C, so only the items behind the first can be
+  // removed.
+  logic       [         34:0] reach_ns_q;  // A.ns + C, not yet below 10^9
+  gate_time_t                 reach_q;  // A + C
+  logic       [         35:0] cut_diff_q;  // Tc.ns - E, signed
+  logic       [          3:0] cut_seconds_q;
+  gate_time_t                 removal_q;  // X0
+  logic       [LOOKAHEAD-1:0] removed;
+  logic       [LOOKAHEAD-1:0] survives;  // the item still runs under the change
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reach_ns_q    <= '0;
+      reach_q       <= '0;
+      cut_diff_q    <= '0;
+      cut_seconds_q <= '0;
+      removal_q     <= '0;
+    end else if (HOLD_OPS) begin
+      time_sum_t              reach_sum;
+      logic       [     32:0] extension;
+      logic       [SEC_W-5:0] upper_prev;
+      gate_time_t             cut;
+      reach_sum = time_sum(accept_time_i, 33'(slot_cycle_i[head_q.slot]));
+      extension = 33'(sub_wide(ADD_W'(slot_span_i[head_q.slot]),
+                               ADD_W'(slot_cycle_i[head_q.slot])));
+      reach_ns_q    <= reach_sum.ns;
+      cut_diff_q    <= back_diff(change_time_i.ns, extension);
+
+      reach_sum.ns = reach_ns_q;
+      reach_q       <= time_carry(reach_sum);
+      cut_seconds_q <= back_seconds(cut_diff_q);
+
+      upper_prev = (SEC_W - 4)'(sub_wide(ADD_W'(change_time_i.sec[SEC_W-1:4]), ADD_W'(1)));
+      cut = back_apply(change_time_i.sec, cut_diff_q, cut_seconds_q, upper_prev);
+      removal_q <= time_ge(reach_q, cut) ? reach_q : cut;
+    end
+  end
+
+  always_comb begin
+    logic behind;
+    behind = 1'b0;
+    removed[0]  = 1'b0;
+    survives[0] = before_change[0];
+    for (int unsigned i = 1; i < LOOKAHEAD; i++) begin
+      behind |= items_q[i].cycle_start && time_ge(items_q[i].start, removal_q);
+      removed[i]  = behind;
+      survives[i] = before_change[i] && !behind;
+    end
+  end
+
   // WALKER
   logic       [LENGTH_W-1:0] walk_length;
   logic                      space;
@@ -292,7 +349,7 @@ module mtn_gate_timeline #(
   );
 
   // At an acceptance the first item behind the kept one that sets the hold
-  // level, is not yet passed and starts before the change time becomes the
+  // level, is not yet passed and still runs under the change becomes the
   // rise, so hold rises on time while the walk refills the queue up to it.
   logic               accept_rise;
   logic [PLACE_W-1:0] accept_rise_place;
@@ -300,7 +357,7 @@ module mtn_gate_timeline #(
     accept_rise = 1'b0;
     accept_rise_place = '0;
     for (int i = LOOKAHEAD - 1; i > 0; i--) begin
-      if ((i >= int'(passed_q)) && (i < int'(count_q)) && items_q[i].level && before_change[i]) begin
+      if ((i >= int'(passed_q)) && (i < int'(count_q)) && items_q[i].level && survives[i]) begin
         accept_rise = 1'b1;
         accept_rise_place = PLACE_W'(i);
       end
@@ -340,11 +397,12 @@ module mtn_gate_timeline #(
     end else if (accept_now) begin
       // The walk refills the items behind the first one, so the levels of
       // those already passed are carried until it has passed them again.
-      // Items at or after the change time are walked anew and not carried.
+      // Items that the change removes, and those at or after the change
+      // time, are walked anew and not carried.
       count_d  = keep_first ? COUNT_W'(1) : '0;
       passed_d = (keep_first && (passed_q != '0)) ? COUNT_W'(1) : '0;
       for (int unsigned i = 1; i < LOOKAHEAD; i++) begin
-        carry_d[i] = keep_first && before_change[i] &&
+        carry_d[i] = keep_first && survives[i] &&
             (carry_q[i] || ((i < 32'(passed_q)) && items_q[i].level));
       end
       carry_d[0] = 1'b0;
@@ -352,7 +410,8 @@ module mtn_gate_timeline #(
         rise_valid_d = 1'b1;
         rise_place_d = COUNT_W'(accept_rise_place);
       end else begin
-        rise_valid_d = rise_valid_q && keep_first && !time_ge(rise_start_q, change_time_i);
+        rise_valid_d = rise_valid_q && keep_first && !time_ge(rise_start_q, change_time_i) &&
+            !removed[PLACE_W'(rise_place_q)];
       end
     end else begin
       if (advance_step) passed_d = passed_q + 1'b1;
@@ -386,8 +445,8 @@ module mtn_gate_timeline #(
     end
 
     // In the cycle of an acceptance hold still looks at the items passed
-    // before it and in it, and from the next cycle at the carried levels and
-    // the rise.
+    // before it and in it that run under the change, and from the next
+    // cycle at the carried levels and the rise.
     hold_passed_d = accept_now ? passed_q + COUNT_W'(advance_step) : passed_d;
   end
 
@@ -608,7 +667,9 @@ module mtn_gate_timeline #(
     // head, so the lag does not show.
     ahead_level = 1'b0;
     for (int unsigned i = 0; i < LOOKAHEAD; i++) begin
-      if (i < 32'(hold_passed_d)) ahead_level |= items_d[i].level;
+      if ((i < 32'(hold_passed_d)) && (survives[i] || !accept_now)) begin
+        ahead_level |= items_d[i].level;
+      end
     end
     hold_next = enable_i && ((head_valid_d && head_d.level) || ahead_level || rise_level ||
         ((carry_q != '0) && !step_load));
@@ -644,10 +705,8 @@ module mtn_gate_timeline #(
   `MTN_ASSERT_NEVER(CarryBelowPassed,
                     (carry_q & ((LOOKAHEAD'(1) << passed_q) - 1'b1)) != '0, clk_i, rst_ni)
   `MTN_ASSERT(HoldKeptOverAccept,
-              accept_now && hold_next && (rise_valid_d || !rise_valid_q) &&
-                  ((~before_change & ((LOOKAHEAD'(1) << hold_passed_d) - 1'b1)) == '0) |=>
-                  hold_next || pop || step_load || !enable_i,
-              clk_i, rst_ni)
+              accept_now && hold_next && (rise_valid_d || !rise_valid_q) |=>
+                  hold_next || pop || step_load || !enable_i, clk_i, rst_ni)
   `MTN_ASSERT_NEVER(RiseBelowPassed, rise_valid_q && (rise_place_q < passed_q), clk_i, rst_ni)
   `MTN_ASSERT(RiseAgedAtAccept, accept_now && keep_first |-> rise_age_q == 3'd4, clk_i, rst_ni)
   `MTN_ASSERT_NEVER(PushWhenFull, push && !pop && (32'(count_q) == LOOKAHEAD), clk_i, rst_ni)
@@ -660,5 +719,66 @@ module mtn_gate_timeline #(
   `MTN_COVER(AcceptTakesRise, accept_now && keep_first && accept_rise, clk_i, rst_ni)
   `MTN_COVER(StepRiseHolds, rise_valid_q && rise_level && !(head_valid_d && head_d.level), clk_i,
              rst_ni)
+
+`ifndef SYNTHESIS
+  // removed old cycles
+  logic [LOOKAHEAD-1:0] item_levels;
+  logic [LOOKAHEAD-1:0] filled;
+  logic [LOOKAHEAD-1:0] passed;
+  logic [LOOKAHEAD-1:0] carry_popped;
+  logic [  COUNT_W-1:0] push_place;
+
+  for (genvar i = 0; i < LOOKAHEAD; i++) begin : g_item_levels
+    assign item_levels[i] = items_q[i].level;
+  end
+  assign filled       = (LOOKAHEAD'(1) << count_q) - 1'b1;
+  assign passed       = (LOOKAHEAD'(1) << passed_q) - 1'b1;
+  assign carry_popped = pop_two ? carry_q >> 2 : pop ? carry_q >> 1 : carry_q;
+  assign push_place   = count_q - (pop_two ? COUNT_W'(2) : COUNT_W'(pop));
+
+  function automatic logic [79:0] ns_of(gate_time_t t);
+    return 80'(t.sec) * 80'(NS_PER_SEC) + 80'(t.ns);
+  endfunction
+
+  function automatic logic [79:0] removal_of(gate_time_t accept_time, gate_time_t change_time,
+                                             logic [31:0] cycle, logic [32:0] span);
+    logic [79:0] reach;
+    logic [79:0] cut;
+    reach = ns_of(accept_time) + 80'(cycle);
+    cut   = ns_of(change_time) - 80'(span) + 80'(cycle);
+    return (reach > cut) ? reach : cut;
+  endfunction
+
+  logic [79:0] removal_now;
+  assign removal_now = removal_of(accept_time_i, change_time_i, slot_cycle_i[head_q.slot],
+                                  slot_span_i[head_q.slot]);
+
+  `MTN_ASSERT(RemovalSettled,
+              HOLD_OPS && (accept_i || accept_now) |-> ns_of(removal_q) == removal_now, clk_i,
+              rst_ni)
+  `MTN_ASSERT(KeptRuns,
+              HOLD_OPS && accept_now && keep_first |-> !time_ge(head_start_q, removal_q) &&
+                  !(items_q[0].cycle_start && time_ge(items_q[0].start, removal_q)), clk_i, rst_ni)
+  `MTN_ASSERT(RiseFilledAtAccept,
+              accept_now && keep_first && rise_valid_q |-> rise_place_q < count_q, clk_i, rst_ni)
+  // The refill walks the change in, so an item that it puts where a rise or
+  // a carried level waits must be the same entry. A rise or level taken from
+  // a removed item would meet an entry of the new list there.
+  `MTN_ASSERT(RiseMatchesRefill,
+              push && rise_valid_d && (rise_place_d == push_place) |-> pushed.start == rise_start_q,
+              clk_i, rst_ni)
+  `MTN_ASSERT(CarryMatchesRefill, push && carry_popped[PLACE_W'(push_place)] |-> pushed.level,
+              clk_i, rst_ni)
+  `MTN_COVER(AcceptSkipsRemovedRise,
+             accept_now && keep_first &&
+                 ((item_levels & before_change & removed & filled & ~passed) != '0),
+             clk_i, rst_ni)
+  `MTN_COVER(AcceptDropsRemovedCarry,
+             accept_now && keep_first && ((item_levels & before_change & removed & passed) != '0),
+             clk_i, rst_ni)
+  `MTN_COVER(AcceptDropsRetainedRise,
+             accept_now && keep_first && rise_valid_q && removed[PLACE_W'(rise_place_q)], clk_i,
+             rst_ni)
+`endif
 
 endmodule
