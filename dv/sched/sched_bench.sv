@@ -26,6 +26,7 @@ module sched_bench #(
   localparam int unsigned SCENARIO_HOLD_ACCEPT = 10;
   localparam int unsigned SCENARIO_HOLD_STEP = 11;
   localparam int unsigned SCENARIO_HOLD_STEP_CHANGE = 12;
+  localparam int unsigned SCENARIO_HOLD_ACCEPT_EXTENSION = 13;
   localparam int unsigned N_LANES = 2 * N_LINE + 1;
   localparam int unsigned N_QENTRIES = 1024;
   localparam int unsigned N_CELLS = 4096;
@@ -1421,6 +1422,7 @@ module sched_bench #(
       SCENARIO_HOLD_ACCEPT: hold_accept_run();
       SCENARIO_HOLD_STEP: hold_step_run();
       SCENARIO_HOLD_STEP_CHANGE: hold_step_change_run();
+      SCENARIO_HOLD_ACCEPT_EXTENSION: hold_extension_run();
       default: fail("unknown scenario");
     endcase
 

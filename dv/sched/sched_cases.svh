@@ -846,6 +846,174 @@
     drain_open(1_000_000);
   endtask
 
+  // HOLD ACCEPT EXTENSION RUN
+  // A list of a hold, a release and a long SetGateStates entry, with a
+  // cycle extension of 2 us, is changed to a list that starts with a
+  // release, with Tc 4 us after an old cycle start S1 and the request 1,400
+  // to 1,600 ns before S1. The cycle from S1 starts after A and is extended
+  // to Tc, so the old cycle at S1 + 3 us with its hold entry never starts.
+  // Hold must follow the rule in every cycle from the release before S1 to
+  // past the new list's hold entry, for advances of 0, 200 and 400 ns, and
+  // rise once at S1 and once for the new list's hold entry. A last round
+  // with an advance of 3,800 ns has passed the removed hold entry at the
+  // acceptance, and hold must still fall between S1 + 500 and S1 + 1,200.
+  localparam longint EXTENSION_CYCLE = 3_000;
+  localparam longint EXTENSION_TC = 4_000;  // Tc after S1
+
+  int unsigned extension_failures = 0;
+  int unsigned extension_samples = 0;
+
+  function automatic gate_config_t extension_old_list();
+    gate_config_t list;
+    list = empty_list(0);
+    add_entry(list, 8'hff, 500, GATE_OP_HOLD);
+    add_entry(list, 8'hff, 500, GATE_OP_RELEASE);
+    add_entry(list, 8'hff, 2_000);
+    list.cycle = EXTENSION_CYCLE;
+    list.extension = 2_000;
+    return list;
+  endfunction
+
+  function automatic gate_config_t extension_new_list();
+    gate_config_t list;
+    list = empty_list(0);
+    add_entry(list, 8'hff, 1_000, GATE_OP_RELEASE);
+    add_entry(list, 8'hff, 500, GATE_OP_HOLD);
+    add_entry(list, 8'hff, 1_500);
+    list.cycle = EXTENSION_CYCLE;
+    return list;
+  endfunction
+
+  // Hold level of the case at time t: the old list up to the end of its
+  // hold entry at S1, nothing in the extended cycle, then the new list
+  // from Tc, whose SetGateStates entry keeps the level of its hold entry
+  function automatic logic extension_level(longint s1, longint t);
+    longint change_at;
+    longint phase;
+    change_at = s1 + EXTENSION_TC;
+    if (t >= change_at) return ((t - change_at) % EXTENSION_CYCLE) >= 1_000;
+    if (t >= s1) return t < s1 + 500;
+    phase = (t - s1) % EXTENSION_CYCLE;
+    if (phase < 0) phase += EXTENSION_CYCLE;
+    return phase < 500;
+  endfunction
+
+  // First rise of the level after t
+  function automatic longint extension_rise(longint s1, longint t);
+    longint change_at;
+    change_at = s1 + EXTENSION_TC;
+    if (t < s1) return s1 - ((s1 - t - 1) / EXTENSION_CYCLE) * EXTENSION_CYCLE;
+    if (t < change_at + 1_000) return change_at + 1_000;
+    return change_at + 1_000 + ((t - change_at - 1_000) / EXTENSION_CYCLE + 1) * EXTENSION_CYCLE;
+  endfunction
+
+  // Hold when the level is set at some time in [t, t + window]
+  function automatic logic extension_hold(longint s1, longint t, longint window);
+    return extension_level(s1, t) || extension_rise(s1, t) <= t + window;
+  endfunction
+
+  // Rises of hold by the rule in (first, last]
+  function automatic int unsigned extension_rises(longint s1, longint first, longint last,
+                                                  longint window);
+    int unsigned count;
+    count = 0;
+    for (longint t = first + 1; t <= last; t++)
+      if (extension_hold(s1, t, window) && !extension_hold(s1, t - 1, window)) count++;
+    return count;
+  endfunction
+
+  // Every cycle from first to last: hold high where the rule asks for it,
+  // and low where it is not allowed even 6 ns early
+  task automatic extension_watch(int unsigned p, longint s1, longint first, longint last);
+    while (dut_ns < first) @(negedge clk);
+    while (dut_ns <= last) begin
+      logic must;
+      logic may;
+      extension_samples++;
+      must = extension_hold(s1, dut_ns, hold_advance[p]);
+      may  = extension_hold(s1, dut_ns, hold_advance[p] + HOLD_EARLY);
+      if ((mm_hold[p] && !may) || (!mm_hold[p] && must)) begin
+        extension_failures++;
+        if (extension_failures <= 20)
+          fail($sformatf("port %0d: hold %0b at %0d (S1 + %0d) with advance %0d, rule %0b",
+                         p, mm_hold[p], dut_ns, dut_ns - s1, hold_advance[p], must));
+      end
+      @(negedge clk);
+    end
+  endtask
+
+  task automatic extension_round(int unsigned p, longint advance);
+    gate_config_t list;
+    longint origin;
+    longint s1;
+    longint change_at;
+    longint taken;
+    int unsigned rises[4];
+    longint read_at[4];
+    set_hold_advance(p, advance);
+    list = extension_old_list();
+    list.base = master_ns + 10_000;
+    program_list(p, list, 1'b1);
+    while (gates[p].pending) @(posedge clk);
+    origin = gates[p].oper.base;
+    s1 = origin + ((master_ns + 12_000 - origin) / EXTENSION_CYCLE + 1) * EXTENSION_CYCLE;
+    change_at = s1 + EXTENSION_TC;
+    list = extension_new_list();
+    list.base = change_at;
+    program_list(p, list, 1'b0);
+    fork
+      extension_watch(p, s1, s1 - 2_400, change_at + 2_500);
+    join_none
+
+    wait_until(s1 - 2_400);
+    rises[0] = hold_rises[p];
+    wait_until(s1 - 1_420 - longint'($urandom_range(0, 160)));
+    gate_write(p, 8'h24, 32'h1, taken);
+    gates[p].admin = list;
+    cache_dirty[p] = 1'b1;
+    if (gates[p].request_change(taken)) last_request_cycle[p] = cycle;
+    else fail($sformatf("port %0d: change at %0d refused", p, taken));
+    if (taken < s1 - 1_600 || taken > s1 - 1_400)
+      fail($sformatf("port %0d: request at S1 - %0d", p, s1 - taken));
+    if (gates[p].change_time != change_at)
+      fail($sformatf("port %0d: change time %0d, asked for %0d", p, gates[p].change_time,
+                     change_at));
+    $display("%s: port %0d change requested at S1 - %0d, S1 %0d, Tc %0d, advance %0d", NAME, p,
+             s1 - taken, s1, change_at, advance);
+
+    // The rises where the MAC's TX_MM_HOLDS would be read: one for S1 and
+    // one for the new list's hold entry, with none between, at the smaller
+    // advances
+    read_at[0] = s1 - 2_400;
+    read_at[1] = s1 + 1_500;
+    read_at[2] = change_at + 300;
+    read_at[3] = change_at + 1_250;
+    for (int k = 1; k < 4; k++) begin
+      int unsigned expected;
+      wait_until(read_at[k]);
+      rises[k] = hold_rises[p];
+      expected = extension_rises(s1, read_at[k-1], read_at[k], advance);
+      if (rises[k] - rises[k-1] != expected)
+        fail($sformatf("port %0d: %0d hold rises from S1 + %0d to S1 + %0d, rule %0d, advance %0d",
+                       p, rises[k] - rises[k-1], read_at[k-1] - s1, read_at[k] - s1, expected,
+                       advance));
+    end
+    wait fork;
+  endtask
+
+  task automatic hold_extension_run();
+    longint advance[4] = '{0, 200, 400, 3_800};
+    set_lanes(0, 8'h0f);
+    preempt_active[0] = 1'b1;
+    set_frag(0, 0);
+    foreach (advance[i]) extension_round(0, advance[i]);
+    // each round watches about 3,200 cycles
+    if (extension_samples < 12_000)
+      fail($sformatf("hold watched in %0d cycles only", extension_samples));
+    $display("%s: hold checked by the rule in %0d cycles, %0d broke it", NAME, extension_samples,
+             extension_failures);
+  endtask
+
   // A copy that comes back late again and again waits for a window it
   // cannot use. Forced returns and returns near a step or a change request
   // do not count, and only the windows run, with light express load, is

@@ -25,3 +25,5 @@ SEEDS_tb_sched_hold_step := 1 2
 DUT_tb_sched_hold_step := mtn_egress
 SEEDS_tb_sched_hold_step_change := 1 2
 DUT_tb_sched_hold_step_change := mtn_egress
+SEEDS_tb_sched_hold_accept_extension := 1 2
+DUT_tb_sched_hold_accept_extension := mtn_egress
