@@ -228,14 +228,16 @@ module mtn_gate_timeline #(
   // one it extends to Tc and before Tc. These are the cycle starts at or
   // after X0 = max(A + C, Tc - E), with C and E of the running list. The
   // inputs hold from the end of the preparation, at least 180 cycles before
-  // the acceptance, so X0 is formed in three stages that take the seconds
+  // the acceptance, so X0 is formed in five stages that take the seconds
   // of A and Tc from the inputs. The cycles of the head and of the first
   // item start before A + C, so only the items behind the first can be
   // removed.
   logic       [         34:0] reach_ns_q;  // A.ns + C, not yet below 10^9
   gate_time_t                 reach_q;  // A + C
+  logic       [         32:0] extension_q;  // E
   logic       [         35:0] cut_diff_q;  // Tc.ns - E, signed
   logic       [          3:0] cut_seconds_q;
+  gate_time_t                 cut_q;  // Tc - E
   gate_time_t                 removal_q;  // X0
   logic       [LOOKAHEAD-1:0] removed;
   logic       [LOOKAHEAD-1:0] survives;  // the item still runs under the change
@@ -244,27 +246,29 @@ module mtn_gate_timeline #(
     if (!rst_ni) begin
       reach_ns_q    <= '0;
       reach_q       <= '0;
+      extension_q   <= '0;
       cut_diff_q    <= '0;
       cut_seconds_q <= '0;
+      cut_q         <= '0;
       removal_q     <= '0;
     end else if (HOLD_OPS) begin
       time_sum_t              reach_sum;
-      logic       [     32:0] extension;
       logic       [SEC_W-5:0] upper_prev;
-      gate_time_t             cut;
+      extension_q   <= 33'(sub_wide(ADD_W'(slot_span_i[head_q.slot]),
+                                    ADD_W'(slot_cycle_i[head_q.slot])));
+
       reach_sum = time_sum(accept_time_i, 33'(slot_cycle_i[head_q.slot]));
-      extension = 33'(sub_wide(ADD_W'(slot_span_i[head_q.slot]),
-                               ADD_W'(slot_cycle_i[head_q.slot])));
       reach_ns_q    <= reach_sum.ns;
-      cut_diff_q    <= back_diff(change_time_i.ns, extension);
+      cut_diff_q    <= back_diff(change_time_i.ns, extension_q);
 
       reach_sum.ns = reach_ns_q;
       reach_q       <= time_carry(reach_sum);
       cut_seconds_q <= back_seconds(cut_diff_q);
 
       upper_prev = (SEC_W - 4)'(sub_wide(ADD_W'(change_time_i.sec[SEC_W-1:4]), ADD_W'(1)));
-      cut = back_apply(change_time_i.sec, cut_diff_q, cut_seconds_q, upper_prev);
-      removal_q <= time_ge(reach_q, cut) ? reach_q : cut;
+      cut_q     <= back_apply(change_time_i.sec, cut_diff_q, cut_seconds_q, upper_prev);
+
+      removal_q <= time_ge(reach_q, cut_q) ? reach_q : cut_q;
     end
   end
 
