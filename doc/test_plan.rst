@@ -564,6 +564,23 @@ own, each with a model written from the standard and the specification.
        pending and steps to the same point, and some rounds request no
        change at all. ``hold`` is checked by the same rule from the first
        cycle after each step.
+   * - ``tb_gate_hold_accept_extension``
+     - Both engines take a change whose Tc extends the old cycle from S1 to
+       S1 + 4,000 ns, so that the old cycle due at S1 + 3,000 ns never
+       starts. The old list holds for 500 ns, releases for 500 ns and sets
+       gates for 2,000 ns, with a cycle time of 3,000 ns and an extension of
+       2,000 ns, and t0 lies 1,400 to 1,600 ns before S1. The new list
+       releases for 1,000 ns and then holds. This runs with ``HOLD_ADVANCE``
+       0, 200 and 400 ns, and once with 4,000 ns, which reaches the removed
+       hold entry at the acceptance. Further rounds use a 1,000 ns old cycle
+       whose second or third cycle after the acceptance is extended, and an
+       old list whose first entries take the set level of a hold entry at the
+       cycle end. ``hold`` is checked in every cycle against a model of the
+       hold and change rules, with rises up to 6 ns early. Between t0 and
+       the acceptance a mismatch is only reported. The rises must match the
+       model in three spans: from the acceptance to a point after the
+       release of the cycle from S1 (S1 + 1,500 ns in the first rounds), from
+       there to Tc + 300 ns, and on to Tc + 1,250 ns.
    * - ``tb_gate_change_refused``
      - Further ``CONFIG_CHANGE`` requests 2 to 320 cycles after one that is
        taken, pairs two cycles apart, and requests around the acceptance of a

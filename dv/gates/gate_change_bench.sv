@@ -12,6 +12,7 @@ module gate_change_bench #(
   localparam int unsigned SCENARIO_HOLD_STEP = 1;
   localparam int unsigned SCENARIO_CHANGE_REFUSED = 2;
   localparam int unsigned SCENARIO_HOLD_STEP_PENDING = 3;
+  localparam int unsigned SCENARIO_HOLD_ACCEPT_EXTENSION = 4;
 
   localparam realtime PERIOD = 2.7778ns;
   localparam int N = 2;
@@ -1215,6 +1216,450 @@ module gate_change_bench #(
     end
   endtask
 
+  // HOLD ACROSS AN ACCEPTANCE THAT EXTENDS THE OLD CYCLE
+  // Both engines run an old list on one grid from a fresh enable, and each
+  // takes a change whose Tc extends the old cycle from S1, so that the old
+  // cycle after it never starts. The rule is kept as a timeline of entry
+  // starts and hold levels, built from the change rule, and hold is checked
+  // against it in every cycle. Its rises are counted from the acceptance to
+  // a point past the release of the cycle from S1, from there to Tc + 300 ns
+  // and on to Tc + 1,250 ns.
+  localparam int KIND_EXTENSION = 0;  // hold 500, release 500, set 2,000 of 3,000 ns
+  localparam int KIND_LONG_ADVANCE = 1;  // the same, removed hold in reach at the acceptance
+  localparam int KIND_SHORT_CYCLE = 2;  // hold 100, release 100, set 800 of 1,000 ns
+  localparam int KIND_WRAPPED_LEVEL = 3;  // set entries with the level of a hold at the end
+  localparam int OLD_LIST = 0;
+  localparam int NEW_LIST = 1;
+  localparam int MAX_SEGMENTS = 200;
+  localparam longint LONG_ADVANCE = 4000;
+  localparam int N_REGIONS = 5;
+  localparam int REGION_SETUP = 0;
+  localparam int REGION_PENDING = 1;
+  localparam int REGION_CYCLE = 2;
+  localparam int REGION_EXTENSION = 3;
+  localparam int REGION_NEW_LIST = 4;
+  localparam int N_WINDOWS = 3;
+
+  string region_name[N_REGIONS] = '{
+      "HoldSetup",
+      "HoldBeforeAcceptance",
+      "HoldCycleS1",
+      "HoldExtension",
+      "HoldNewList"
+  };
+  string window_name[N_WINDOWS] = '{"RisesCycleS1", "RisesExtension", "RisesNewHold"};
+
+  gate_op_e case_op[2][4];
+  longint case_interval[2][4];
+  int case_length[2];
+  longint case_cycle_time[2];
+  longint case_extension[2];
+  longint case_advance;
+  longint case_s1;
+  longint case_tc;
+  longint case_split;  // end of the first rise count
+  string case_text;
+  bit case_check[N] = '{default: 1'b0};
+  longint case_request_cycle[N];
+  longint case_accept_cycle[N];
+  longint timeline_start[N][MAX_SEGMENTS];
+  bit timeline_level[N][MAX_SEGMENTS];
+  int timeline_length[N];
+  bit case_model_last[N];
+  logic case_hold_last[N];
+  int case_run_cycles[N];
+  int case_run_region[N];
+  string case_run_text[N];
+  int window_model_rises[N][N_WINDOWS];
+  int window_hold_rises[N][N_WINDOWS];
+  int region_cycles[N_REGIONS];
+  int region_runs[N_REGIONS];
+  int window_counts[N_WINDOWS];
+  int window_errors[N_WINDOWS];
+  int change_time_errors;
+  int case_rounds;
+
+  function automatic longint case_offset(int id, int entry);
+    longint offset;
+    offset = 0;
+    for (int i = 0; i < entry; i++) offset += case_interval[id][i];
+    return offset;
+  endfunction
+
+  // Set entries keep the level before them, which wraps from the last hold
+  // or release entry of the cycle.
+  function automatic bit case_level(int id, int entry);
+    bit level;
+    level = 1'b0;
+    for (int pass = 0; pass < 2; pass++) begin
+      for (int i = 0; i < case_length[id]; i++) begin
+        if (case_op[id][i] == GATE_OP_HOLD) level = 1'b1;
+        if (case_op[id][i] == GATE_OP_RELEASE) level = 1'b0;
+        if (pass == 1 && i == entry) return level;
+      end
+    end
+    return level;
+  endfunction
+
+  function automatic void add_segment(int p, longint start, bit level);
+    if (timeline_length[p] >= MAX_SEGMENTS)
+      $fatal(1, "testbench: timeline of port %0d too long", p);
+    timeline_start[p][timeline_length[p]] = start;
+    timeline_level[p][timeline_length[p]] = level;
+    timeline_length[p]++;
+  endfunction
+
+  // The old list from origin, and with a change time below INF the new list
+  // from it. An old cycle from S ends at the change time if that lies within
+  // its cycle time, or within its cycle time and extension when S is at or
+  // after the acceptance time, and no old cycle follows it.
+  function automatic void build_timeline(int p, longint origin, longint change,
+                                         longint accept_time);
+    longint start;
+    bit last;
+    timeline_length[p] = 0;
+    add_segment(p, -INF, 1'b0);
+    start = origin;
+    last  = 1'b0;
+    for (int k = 0; k < 30 && !last; k++) begin
+      longint cycle_end;
+      if (change != INF) begin
+        if (start >= accept_time)
+          last = change <= start + case_cycle_time[OLD_LIST] + case_extension[OLD_LIST];
+        else last = change <= start + case_cycle_time[OLD_LIST];
+      end
+      cycle_end = last ? change : start + case_cycle_time[OLD_LIST];
+      for (int i = 0; i < case_length[OLD_LIST]; i++) begin
+        if (start + case_offset(OLD_LIST, i) < cycle_end)
+          add_segment(p, start + case_offset(OLD_LIST, i), case_level(OLD_LIST, i));
+      end
+      start += case_cycle_time[OLD_LIST];
+    end
+    if (change == INF) return;
+    if (!last) $fatal(1, "testbench: no old cycle of port %0d ends at %0d", p, change);
+    for (int k = 0; k < 4; k++) begin
+      for (int i = 0; i < case_length[NEW_LIST]; i++) begin
+        add_segment(p, change + k * case_cycle_time[NEW_LIST] + case_offset(NEW_LIST, i),
+                    case_level(NEW_LIST, i));
+      end
+    end
+  endfunction
+
+  // The level is set somewhere in [t, t + span]
+  function automatic bit timeline_hold(int p, longint t, longint span);
+    for (int i = 0; i < timeline_length[p]; i++) begin
+      longint next;
+      next = (i + 1 < timeline_length[p]) ? timeline_start[p][i+1] : INF;
+      if (timeline_level[p][i] && timeline_start[p][i] <= t + span && next > t) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Until a change is accepted, the lookahead that drives hold may follow
+  // the old list's regular cycles (a departure in the known issues), so
+  // the cycles from the request to the acceptance are only reported.
+  function automatic int case_region(int p);
+    if (cycle < case_request_cycle[p]) return REGION_SETUP;
+    if (cycle < case_accept_cycle[p]) return REGION_PENDING;
+    if (now_ns < case_split) return REGION_CYCLE;
+    if (now_ns < case_tc) return REGION_EXTENSION;
+    return REGION_NEW_LIST;
+  endfunction
+
+  function automatic int rise_window(int p);
+    if (cycle < case_accept_cycle[p]) return -1;
+    if (now_ns < case_split) return 0;
+    if (now_ns < case_tc + 300) return 1;
+    if (now_ns < case_tc + 1250) return 2;
+    return -1;
+  endfunction
+
+  function automatic string case_time_text(longint t);
+    return $sformatf(
+        "S1%s%0d ns (Tc%s%0d ns)",
+        t >= case_s1 ? "+" : "",
+        t - case_s1,
+        t >= case_tc ? "+" : "",
+        t - case_tc
+    );
+  endfunction
+
+  function automatic void close_case_run(int p);
+    string text;
+    if (case_run_cycles[p] == 0) return;
+    text = $sformatf("%s, for %0d cycles", case_run_text[p], case_run_cycles[p]);
+    region_runs[case_run_region[p]]++;
+    if (case_run_region[p] == REGION_PENDING)
+      $display("info %s: %s", region_name[REGION_PENDING], text);
+    else report(region_name[case_run_region[p]], text);
+    case_run_cycles[p] = 0;
+  endfunction
+
+  // High is allowed while the level is set within the advance plus the 6 ns
+  // of an early rise, and low while it is not set within the advance.
+  function automatic void check_case_cycle(int p);
+    bit    must;
+    bit    may;
+    logic  got;
+    int    region;
+    int    window;
+    string time_text;
+    must = timeline_hold(p, now_ns, case_advance);
+    may = timeline_hold(p, now_ns, case_advance + HOLD_EARLY);
+    got = status[p].hold;
+    region = case_region(p);
+    window = rise_window(p);
+    hold_checks++;
+    region_cycles[region]++;
+    if (case_run_cycles[p] > 0 && case_run_region[p] != region) close_case_run(p);
+    if ((got === 1'b1 && may) || (got === 1'b0 && !must)) begin
+      close_case_run(p);
+    end else begin
+      if (region != REGION_PENDING) wrong_cycles++;
+      if (case_run_cycles[p] == 0) begin
+        time_text = case_time_text(now_ns);
+        case_run_region[p] = region;
+        case_run_text[p] = $sformatf(
+            "%s, port %0d from %s: hold %0b where the rule (level set in [t, t + HOLD_ADVANCE]) gives %0b",
+            case_text,
+            p,
+            time_text,
+            got,
+            must
+        );
+      end
+      case_run_cycles[p]++;
+    end
+
+    // rises
+    if (must && !case_model_last[p]) begin
+      model_rises[p]++;
+      if (window >= 0) window_model_rises[p][window]++;
+    end
+    if (got === 1'b1 && case_hold_last[p] !== 1'b1) begin
+      hold_rises[p]++;
+      if (window >= 0) window_hold_rises[p][window]++;
+    end
+    case_model_last[p] = must;
+    case_hold_last[p]  = got;
+  endfunction
+
+  task automatic set_case_lists(int kind);
+    unique case (kind)
+      KIND_SHORT_CYCLE: begin
+        case_length[OLD_LIST] = 3;
+        case_op[OLD_LIST] = '{GATE_OP_HOLD, GATE_OP_RELEASE, GATE_OP_SET, GATE_OP_SET};
+        case_interval[OLD_LIST] = '{100, 100, 800, 0};
+        case_extension[OLD_LIST] = 900;
+      end
+      KIND_WRAPPED_LEVEL: begin
+        case_length[OLD_LIST] = 4;
+        case_op[OLD_LIST] = '{GATE_OP_SET, GATE_OP_RELEASE, GATE_OP_SET, GATE_OP_HOLD};
+        case_interval[OLD_LIST] = '{1500, 500, 500, 500};
+        case_extension[OLD_LIST] = 2000;
+      end
+      default: begin
+        case_length[OLD_LIST] = 3;
+        case_op[OLD_LIST] = '{GATE_OP_HOLD, GATE_OP_RELEASE, GATE_OP_SET, GATE_OP_SET};
+        case_interval[OLD_LIST] = '{500, 500, 2000, 0};
+        case_extension[OLD_LIST] = 2000;
+      end
+    endcase
+    case_length[NEW_LIST] = 3;
+    case_op[NEW_LIST] = '{GATE_OP_RELEASE, GATE_OP_HOLD, GATE_OP_SET, GATE_OP_SET};
+    case_interval[NEW_LIST] = '{1000, 500, 1500, 0};
+    case_extension[NEW_LIST] = 0;
+    for (int id = 0; id < 2; id++) case_cycle_time[id] = case_offset(id, case_length[id]);
+  endtask
+
+  task automatic write_case_list(int p, int id, longint base);
+    for (int i = 0; i < case_length[id]; i++)
+      table_write(p, i, 8'hff, case_op[id][i], case_interval[id][i]);
+    reg_write(p, ADMIN_BASE_NS, 32'(base % BILLION));
+    reg_write(p, ADMIN_BASE_SEC_LO, 32'(base / BILLION));
+    reg_write(p, ADMIN_BASE_SEC_HI, 32'((base / BILLION) >> 32));
+    reg_write(p, ADMIN_CYCLE, 32'(case_cycle_time[id]));
+    reg_write(p, ADMIN_EXTENSION, 32'(case_extension[id]));
+    reg_write(p, ADMIN_LENGTH, 32'(case_length[id]));
+  endtask
+
+  // One round on both ports. With the short cycle, reach is the old cycle
+  // after the acceptance (2 or 3) that Tc extends.
+  task automatic extension_round(int kind, int reach, longint advance);
+    longint origin;
+    longint request_low;
+    longint request_high;
+    longint change;
+    logic [31:0] errors_before[N];
+    logic [31:0] count;
+    int first_port;
+
+    set_case_lists(kind);
+    case_advance = advance;
+    case_rounds++;
+    unique case (kind)
+      KIND_EXTENSION: case_text = "extended old cycle";
+      KIND_LONG_ADVANCE: case_text = "extended old cycle, removed hold in reach at the acceptance";
+      KIND_SHORT_CYCLE:
+      case_text = $sformatf("short old cycle, Tc in old cycle %0d after the acceptance", reach);
+      default: case_text = "extended old cycle with a wrapped hold level";
+    endcase
+    case_text = $sformatf("%s, HOLD_ADVANCE %0d ns", case_text, advance);
+
+    // OLD LIST FROM A FRESH ENABLE
+    for (int p = 0; p < N; p++) begin
+      close_case_run(p);
+      case_check[p] = 1'b0;
+    end
+    for (int p = 0; p < N; p++) begin
+      reg_write(p, CONTROL, 0);
+      reg_write(p, HOLD_ADVANCE, 32'(advance));
+      reg_write(p, CONTROL, 1);
+    end
+    origin = now_ns + 9000 + longint'($urandom_range(0, 3000));
+    if (kind == KIND_SHORT_CYCLE) begin
+      case_s1 = origin + 6 * case_cycle_time[OLD_LIST];
+      case_tc = case_s1 + 1000 +
+          longint'((reach == 2) ? $urandom_range(800, 900) : $urandom_range(450, 900));
+      case_split = case_s1 + 300;
+      request_low = (reach == 2) ? -2800 : -3800;
+      request_high = request_low + 400;
+    end else begin
+      case_s1 = origin + 2 * case_cycle_time[OLD_LIST];
+      case_tc = case_s1 + 4000;
+      case_split = case_s1 + ((kind == KIND_WRAPPED_LEVEL) ? 1700 : 1500);
+      request_low = (kind == KIND_WRAPPED_LEVEL) ? -2200 : -1600;
+      request_high = request_low + 200;
+    end
+    for (int p = 0; p < N; p++) begin
+      write_case_list(p, OLD_LIST, origin);
+      reg_write(p, CONFIG_CHANGE, 1);
+      case_request_cycle[p] = INF;
+      case_accept_cycle[p]  = INF;
+      build_timeline(p, origin, INF, 0);
+      case_model_last[p] = 1'b0;
+      case_hold_last[p]  = status[p].hold;
+      for (int w = 0; w < N_WINDOWS; w++) begin
+        window_model_rises[p][w] = 0;
+        window_hold_rises[p][w]  = 0;
+      end
+      case_check[p] = 1'b1;
+    end
+    wait (cycle >= ready_cycle + ACCEPT_CYCLES + 8);
+    @(posedge clk);
+    for (int p = 0; p < N; p++) begin
+      read_change_time(p, change);
+      if (change != origin)
+        $fatal(1, "testbench: old list of port %0d at %0d, not %0d", p, change, origin);
+    end
+
+    // NEW LIST AND THE REQUESTS
+    wait_until_ns(origin + 200);
+    for (int p = 0; p < N; p++) begin
+      write_case_list(p, NEW_LIST, case_tc);
+      reg_read(p, CHANGE_ERROR, errors_before[p]);
+    end
+    first_port = $urandom_range(0, 1);
+    for (int k = 0; k < N; k++) begin
+      int p;
+      longint half;
+      longint target;
+      p = (first_port + k) % N;
+      half = (request_high - request_low) / 2;
+      target = case_s1 + request_low + k * half + longint'($urandom_range(5, half - 25));
+      while (now_ns + 2 * CYCLE_NS < target) @(posedge clk);
+      reg_write(p, CONFIG_CHANGE, 1);
+      if (ready_ns < case_s1 + request_low || ready_ns > case_s1 + request_high)
+        $fatal(1, "testbench: request of port %0d at %s", p, case_time_text(ready_ns));
+      case_request_cycle[p] = ready_cycle;
+      case_accept_cycle[p]  = ready_cycle + ACCEPT_CYCLES;
+      build_timeline(p, origin, case_tc, ready_ns + 1000);
+      $display("%0t: %s, port %0d: S1 %0d, t0 S1%0d ns, acceptance about S1%0d ns, Tc S1+%0d ns",
+               $time, case_text, p, case_s1, ready_ns - case_s1,
+               ready_ns + ACCEPT_DELAY_NS - case_s1, case_tc - case_s1);
+    end
+
+    // CHANGE TIME
+    wait (cycle >= case_accept_cycle[0] + 8 && cycle >= case_accept_cycle[1] + 8);
+    @(posedge clk);
+    for (int p = 0; p < N; p++) begin
+      read_change_time(p, change);
+      reg_read(p, CHANGE_ERROR, count);
+      if (change != case_tc || count != errors_before[p]) begin
+        change_time_errors++;
+        report("ChangeTime", $sformatf(
+               "%s, port %0d: change time %0d (expected %0d), %0d errors counted",
+               case_text,
+               p,
+               change,
+               case_tc,
+               count - errors_before[p]
+               ));
+      end
+    end
+
+    // RISES
+    wait_until_ns(case_tc + 3500);
+    for (int p = 0; p < N; p++) begin
+      close_case_run(p);
+      case_check[p] = 1'b0;
+      for (int w = 0; w < N_WINDOWS; w++) begin
+        window_counts[w]++;
+        if (window_hold_rises[p][w] != window_model_rises[p][w]) begin
+          window_errors[w]++;
+          report(window_name[w], $sformatf(
+                 "%s, port %0d: hold rose %0d times, the rule gives %0d",
+                 case_text,
+                 p,
+                 window_hold_rises[p][w],
+                 window_model_rises[p][w]
+                 ));
+        end
+      end
+      $display(
+          "%0t: %s, port %0d: rises to S1+%0d ns %0d (rule %0d), to Tc+300 ns %0d (rule %0d), to Tc+1250 ns %0d (rule %0d)",
+          $time, case_text, p, case_split - case_s1, window_hold_rises[p][0],
+          window_model_rises[p][0], window_hold_rises[p][1], window_model_rises[p][1],
+          window_hold_rises[p][2], window_model_rises[p][2]);
+    end
+  endtask
+
+  task automatic hold_accept_extension_case();
+    longint advances[3] = '{0, 200, 400};
+    for (int p = 0; p < N; p++) begin
+      case_check[p] = 1'b0;
+      case_run_cycles[p] = 0;
+    end
+    for (int r = 0; r < N_REGIONS; r++) begin
+      region_cycles[r] = 0;
+      region_runs[r]   = 0;
+    end
+    for (int w = 0; w < N_WINDOWS; w++) begin
+      window_counts[w] = 0;
+      window_errors[w] = 0;
+    end
+    change_time_errors = 0;
+    case_rounds = 0;
+
+    foreach (advances[i]) extension_round(KIND_EXTENSION, 0, advances[i]);
+    extension_round(KIND_LONG_ADVANCE, 0, LONG_ADVANCE);
+    for (int reach = 2; reach <= 3; reach++)
+      foreach (advances[i]) extension_round(KIND_SHORT_CYCLE, reach, advances[i]);
+    foreach (advances[i]) extension_round(KIND_WRAPPED_LEVEL, 0, advances[i]);
+
+    for (int r = 0; r < N_REGIONS; r++) begin
+      $display("check %s: %0d cycles, %0d wrong runs%s", region_name[r], region_cycles[r],
+               region_runs[r], (r == REGION_PENDING) ? " (reported only)" : "");
+      if (region_cycles[r] < 5000)
+        report(region_name[r], $sformatf("only %0d cycles checked", region_cycles[r]));
+    end
+    for (int w = 0; w < N_WINDOWS; w++) begin
+      $display("check %s: %0d counts, %0d wrong", window_name[w], window_counts[w],
+               window_errors[w]);
+    end
+    $display("check ChangeTime: %0d changes, %0d wrong", N * case_rounds, change_time_errors);
+  endtask
+
   initial begin
     errors = 0;
     hold_checks = 0;
@@ -1261,7 +1706,7 @@ module gate_change_bench #(
     rst_n = 1'b1;
     wait (init_done);
     @(posedge clk);
-    check_on = 1'b1;
+    check_on = SCENARIO != SCENARIO_HOLD_ACCEPT_EXTENSION;
 
     unique case (SCENARIO)
       SCENARIO_HOLD_CHANGE: begin
@@ -1273,10 +1718,11 @@ module gate_change_bench #(
         hold_step_case();
       end
       SCENARIO_HOLD_STEP_PENDING: hold_step_pending_case();
+      SCENARIO_HOLD_ACCEPT_EXTENSION: hold_accept_extension_case();
       default: change_refused_case();
     endcase
 
-    if (SCENARIO != SCENARIO_CHANGE_REFUSED) begin
+    if (SCENARIO != SCENARIO_CHANGE_REFUSED && SCENARIO != SCENARIO_HOLD_ACCEPT_EXTENSION) begin
       wait_quiet(40_000);
       compare_rises("at the end", 1'b1);
     end
@@ -1304,6 +1750,16 @@ module gate_change_bench #(
   initial begin
     #20ms;
     $fatal(1, "watchdog");
+  end
+
+  // Built only for its own scenario, so that the processes of the others,
+  // and with them their random streams, stay as they were.
+  if (SCENARIO == SCENARIO_HOLD_ACCEPT_EXTENSION) begin : g_extension_check
+    always @(negedge clk) begin
+      if (rst_n) begin
+        for (int p = 0; p < N; p++) if (case_check[p]) check_case_cycle(p);
+      end
+    end
   end
 
 endmodule

@@ -10,3 +10,5 @@ SEEDS_tb_gate_remain_cycles := 1 2 3
 DUT_tb_gate_remain_cycles := mtn_gates
 SEEDS_tb_gate_hold_step_pending := 1 2 3
 DUT_tb_gate_hold_step_pending := mtn_gates
+SEEDS_tb_gate_hold_accept_extension := 1 2 3
+DUT_tb_gate_hold_accept_extension := mtn_gates
