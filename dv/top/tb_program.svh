@@ -464,6 +464,19 @@ task automatic merge_counts(int port, output int fragments_sent, output int asse
                    fragments_sent, partner_merge[port].continuations));
 endtask
 
+// Holds of the preemptable MAC of a port (TX_MM_HOLDS)
+task automatic merge_holds(int port, output longint holds);
+  logic [31:0] value;
+  reg_read(port_base(port) + REG_PORT_TX_MM_HOLDS, value);
+  holds = value;
+endtask
+
+// Waits until the master time reaches t_ns, to the core cycle
+task automatic wait_until_ns(longint t_ns);
+  if (t_ns - ptp.ns_at(core_cycles) > 20) #((t_ns - ptp.ns_at(core_cycles) - 20) * 1ns);
+  while (ptp.ns_at(core_cycles) < t_ns) @(posedge clk);
+endtask
+
 // Steps the PTP clock by a signed offset and tells the time model when it
 // lands. The command cycle is known to a few cycles only, which the model
 // covers with its ambiguity window around each step.

@@ -170,6 +170,7 @@ localparam logic [11:0] REG_PORT_MM_STATUS = 12'h030;  // bits 2:0 verify, bit 3
 localparam logic [11:0] REG_PORT_RX_MM_ASSEMBLY_ERRORS = 12'h12C;
 localparam logic [11:0] REG_PORT_RX_MM_ASSEMBLY_OK = 12'h134;
 localparam logic [11:0] REG_PORT_TX_MM_FRAGMENTS = 12'h194;
+localparam logic [11:0] REG_PORT_TX_MM_HOLDS = 12'h198;
 localparam int MM_VERIFY_DISABLED = 0;
 localparam int MM_VERIFY_SUCCEEDED = 3;
 

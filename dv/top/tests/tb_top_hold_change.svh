@@ -7,7 +7,6 @@ if (1) begin : tb_top_hold_change
   localparam int BULK_FROM = 0;  // preemptable frames at line rate
   localparam int EXPRESS_FROM = 2;  // class 7 frames now and then
   localparam logic [7:0] GATE_HOLD_ADVANCE = 8'h20;
-  localparam logic [11:0] REG_PORT_TX_MM_HOLDS = 12'h198;
   localparam longint HOLD_ADVANCE_NS = 400;
   localparam longint HOLD_EARLY_NS = 6;  // hold may rise this much ahead of its advance
   localparam int ACCEPT_CYCLES = 300;
@@ -168,20 +167,9 @@ if (1) begin : tb_top_hold_change
   endtask
 
   task automatic probe();
-    wait_until_ns(origin_ns + CHANGE_CYCLE * cycle_ns + 200);
+    u_h.wait_until_ns(origin_ns + CHANGE_CYCLE * cycle_ns + 200);
     u_h.send(PROBE_FROM, make_frame(u_h.station(PORT, 8'h71), u_h.station(PROBE_FROM), 1000,
                                     u_h.new_id()));
-  endtask
-
-  task automatic wait_until_ns(longint t_ns);
-    if (t_ns - now_ns() > 20) #((t_ns - now_ns() - 20) * 1ns);
-    while (now_ns() < t_ns) @(posedge u_h.clk);
-  endtask
-
-  task automatic read_holds(output longint holds);
-    logic [31:0] value;
-    u_h.reg_read(port_base(PORT) + REG_PORT_TX_MM_HOLDS, value);
-    holds = value;
   endtask
 
   initial if (test_is("tb_top_hold_change")) begin
@@ -222,7 +210,7 @@ if (1) begin : tb_top_hold_change
       express();
       probe();
     join_none
-    read_holds(holds_before);
+    u_h.merge_holds(PORT, holds_before);
     if (now_ns() >= hold_rise_ns(0) - HOLD_EARLY_NS)
       u_h.fail("the setup ran past the first hold of the list");
 
@@ -231,7 +219,7 @@ if (1) begin : tb_top_hold_change
     write_list(origin_ns);
     request_ns = hold_rise_ns(CHANGE_CYCLE) + ACCEPT_AFTER_RISE_NS -
         longint'(real'(ACCEPT_CYCLES) * CORE_PERIOD_PS / 1000.0);
-    wait_until_ns(request_ns - 3);
+    u_h.wait_until_ns(request_ns - 3);
     change_taken_cycle = -1;
     u_h.reg_write(gate_reg(PORT, GATE_CONFIG_CHANGE), 32'd1);
     wait (change_taken_cycle >= 0);
@@ -251,8 +239,8 @@ if (1) begin : tb_top_hold_change
     bulk_on = 1'b1;
 
     // One hold in each cycle, the change adding none
-    wait_until_ns(release_ns(GATE_CYCLES - 1) + 1_000);
-    read_holds(holds_after);
+    u_h.wait_until_ns(release_ns(GATE_CYCLES - 1) + 1_000);
+    u_h.merge_holds(PORT, holds_after);
     u_h.reg_read(gate_reg(PORT, GATE_STATUS), status);
     if (status[1:0] != 2'b10)
       u_h.fail($sformatf("GATE_STATUS %08h after the change, expected running and no change pending",

@@ -6,7 +6,6 @@ if (1) begin : tb_top_hold_step_pending
   localparam int PORT = 1;
   localparam int PROBE_FROM = 8;  // 10G source of the frame cut by each hold
   localparam int PROBE_BYTES = 600;
-  localparam logic [11:0] REG_PORT_TX_MM_HOLDS = 12'h198;
   localparam logic [7:0] GATE_HOLD_ADVANCE = 8'h20;
   localparam logic [11:0] REG_EGR_PATH = 12'hA00;
   localparam logic [11:0] REG_EGR_ADMIT = 12'hA40;
@@ -116,17 +115,6 @@ if (1) begin : tb_top_hold_step_pending
   endfunction
 
   // HELPERS
-  task automatic wait_until_ns(longint t_ns);
-    if (t_ns - now_ns() > 20) #((t_ns - now_ns() - 20) * 1ns);
-    while (now_ns() < t_ns) @(posedge u_h.clk);
-  endtask
-
-  task automatic read_holds(output longint holds);
-    logic [31:0] value;
-    u_h.reg_read(port_base(PORT) + REG_PORT_TX_MM_HOLDS, value);
-    holds = value;
-  endtask
-
   task automatic send_probe();
     u_h.send(PROBE_FROM, make_frame(u_h.station(PORT, 8'h71), u_h.station(PROBE_FROM),
                                     PROBE_BYTES, u_h.new_id()));
@@ -149,11 +137,11 @@ if (1) begin : tb_top_hold_step_pending
     int waited = 0;
     logic [31:0] status;
 
-    wait_until_ns(cycle_start(k) - 3_400);
+    u_h.wait_until_ns(cycle_start(k) - 3_400);
     send_probe();
 
-    wait_until_ns(cycle_start(k) + 50);
-    read_holds(holds_before);
+    u_h.wait_until_ns(cycle_start(k) + 50);
+    u_h.merge_holds(PORT, holds_before);
     do u_h.reg_read(TIME_BASE + REG_TIME_STATUS, status); while (status[0]);
     u_h.reg_write(TIME_BASE + REG_TIME_STEP_NS, 32'(offset_ns));
     u_h.reg_write(TIME_BASE + REG_TIME_STEP_SEC_LO, 32'd0);
@@ -164,7 +152,7 @@ if (1) begin : tb_top_hold_step_pending
 
     // The write is taken about 8 ns after it is issued. The command cycle
     // is counted as in the harness's own step task.
-    wait_until_ns(command_ns - 8);
+    u_h.wait_until_ns(command_ns - 8);
     u_h.reg_write(TIME_BASE + REG_TIME_COMMAND, 32'd2);
     command_cycle = core_cycles - 2;
     edge_cycle = u_h.ptp.edge_at(command_cycle, u_h.ptp.ns_at(command_cycle) + TIME_STEP_LEAD_NS);
@@ -179,8 +167,8 @@ if (1) begin : tb_top_hold_step_pending
                          landed_ns, landing_ns, hold_ns));
 
     while (core_cycles <= edge_cycle + 1) @(posedge u_h.clk);
-    wait_until_ns(hold_ns + RELEASE_OFFSET_NS / 2);
-    read_holds(holds_after);
+    u_h.wait_until_ns(hold_ns + RELEASE_OFFSET_NS / 2);
+    u_h.merge_holds(PORT, holds_after);
     $display("%s: TX_MM_HOLDS %0d before the command, %0d in the next hold entry", name,
              holds_before, holds_after);
     if (holds_after != holds_before)
@@ -190,7 +178,7 @@ if (1) begin : tb_top_hold_step_pending
 
     // The probe was cut by the hold before the step, so a continuation
     // follows it once the hold is released
-    wait_until_ns(hold_ns + RELEASE_OFFSET_NS + 1_500);
+    u_h.wait_until_ns(hold_ns + RELEASE_OFFSET_NS + 1_500);
     foreach (continuation_ns[i])
       if (continuation_ns[i] >= cycle_start(k) - HOLD_ADVANCE_NS &&
           continuation_ns[i] < hold_ns + RELEASE_OFFSET_NS + 1_500)
