@@ -424,6 +424,22 @@ Tests
        frame from port 0, and the master time checked against
        ``TIME_NS`` after each step.
      -
+   * - ``tb_top_hold_accept_extension``
+     - Three 1G ports with the MAC merge active (verification disabled,
+       addFragSize 0) run a list of three entries, all classes open:
+       Set-And-Hold-MAC and Set-And-Release-MAC for 500 ns each and
+       SetGateStates for 2,000 ns, with a cycle time extension of 2,000 ns
+       and ``HOLD_ADVANCE`` 0, 200 and 400 ns, one value on each port. A new
+       list (Set-And-Release-MAC for 1,000 ns, Set-And-Hold-MAC for 500 ns,
+       SetGateStates for 1,500 ns) is requested 1,400 to 1,600 ns before a
+       cycle start S1 with its base time at S1 + 4,000 ns, so the cycle from
+       S1 is extended to Tc and the old cycle at S1 + 3,000 ns never starts.
+       A 1,500-byte preemptable frame is on the wire through the extended
+       entry. ``TX_MM_HOLDS`` must rise by 1 up to S1 + 1,500 ns, by 0 from
+       there to Tc + 300 ns and by 1 up to Tc + 1,250 ns. The frame may be
+       cut only while a hold is in effect, and no SMD-S or SMD-C packet may
+       start while the hold rule keeps the hold in effect.
+     -
 
 The full-size ``tb_perf_*`` runs are long and have their own make target,
 ``make perf``.

@@ -82,4 +82,5 @@ module tb_top;
   `include "tb_top_mac_counts_reset.svh"
   `include "tb_top_hold_change.svh"
   `include "tb_top_hold_step_pending.svh"
+  `include "tb_top_hold_accept_extension.svh"
 endmodule

@@ -13,6 +13,7 @@ TOP_HARNESS_TESTS += tb_perf_cyclic
 TOP_HARNESS_TESTS += tb_top_reset_lanes tb_top_psfp_window tb_top_gate_admin
 TOP_HARNESS_TESTS += tb_top_gate_refused tb_top_mac_counts_reset tb_top_hold_change
 TOP_HARNESS_TESTS += tb_top_hold_step_pending
+TOP_HARNESS_TESTS += tb_top_hold_accept_extension
 
 HARNESS_TESTS += $(TOP_HARNESS_TESTS)
 $(foreach t,$(TOP_HARNESS_TESTS),$(eval HARNESS_$(t) := dv/top/tb_top))
@@ -48,6 +49,9 @@ REGRESS_SEEDS_tb_top_unicast :=
 # Seed 1 of tb_top_hold_step_pending steps into the next gate cycle. Seeds 6
 # and 5 step two and three cycles on, and seed 4 onto the change time.
 REGRESS_SEEDS_tb_top_hold_step_pending := 4 5 6
+# Seed 3 gives the three advances to other ports, and seed 6 requests the
+# change nearest the early end of its window.
+REGRESS_SEEDS_tb_top_hold_accept_extension := 3 6
 DUT_tb_bridge_ring := mtn_switch_core
 
 # The same steps on the drive bridge, in a top of its own
