@@ -440,6 +440,25 @@ Tests
        cut only while a hold is in effect, and no SMD-S or SMD-C packet may
        start while the hold rule keeps the hold in effect.
      -
+   * - ``tb_bridge_hold_accept_extension``
+     - Port 1 of a drive bridge with the MAC merge active (verification
+       disabled, addFragSize 0) and no traffic runs a list of three entries,
+       all classes open: Set-And-Hold-MAC and Set-And-Release-MAC for 500 ns
+       each and SetGateStates for 2,000 ns, with a cycle time of 3,000 ns
+       and an extension of 2,000 ns. A new list of Set-And-Release-MAC for
+       1,000 ns, Set-And-Hold-MAC for 500 ns and SetGateStates for 1,500 ns
+       is requested 1,400 to 1,600 ns before an old cycle start S1, with its
+       base time at S1 + 4,000 ns, so the cycle from S1 is extended to Tc
+       and the old hold entry at S1 + 3,000 ns never starts. This is done
+       with ``HOLD_ADVANCE`` 0, 200 and 400 ns in turn. ``TX_MM_HOLDS`` must
+       rise by one by S1 + 1,500 ns, stay there until Tc + 300 ns and rise
+       by one more by Tc + 1,250 ns, and ``GATE_STATUS`` must show entry 2
+       at S1 + 3,250 ns, entry 0 at Tc + 300 ns and entry 1 at
+       Tc + 1,250 ns.
+     -
+
+Both ``tb_bridge_hold_*`` tests run in one bench
+(``dv/top/tb_bridge_hold.sv``), which picks its test by ``+TEST=<name>``.
 
 The full-size ``tb_perf_*`` runs are long and have their own make target,
 ``make perf``.

@@ -54,8 +54,11 @@ REGRESS_SEEDS_tb_top_hold_step_pending := 4 5 6
 REGRESS_SEEDS_tb_top_hold_accept_extension := 3 6
 DUT_tb_bridge_ring := mtn_switch_core
 
-# The same steps on the drive bridge, in a top of its own
-DUT_tb_bridge_hold_step_pending := mtn_switch_core
-SEEDS_tb_bridge_hold_step_pending := 1
+# MAC hold tests of the drive bridge, in the bench dv/top/tb_bridge_hold,
+# which picks its test by +TEST=<name> as tb_top does
+BRIDGE_HOLD_TESTS := tb_bridge_hold_step_pending tb_bridge_hold_accept_extension
+HARNESS_TESTS += $(BRIDGE_HOLD_TESTS)
+$(foreach t,$(BRIDGE_HOLD_TESTS),$(eval HARNESS_$(t) := dv/top/tb_bridge_hold) \
+  $(eval DUT_$(t) := mtn_switch_core) $(eval SEEDS_$(t) := 1))
 # Seed 1 steps two cycles on, seeds 9 and 2 one and three, seed 3 onto Tc
 REGRESS_SEEDS_tb_bridge_hold_step_pending := 2 3 9

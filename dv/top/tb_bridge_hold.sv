@@ -1,9 +1,8 @@
-// Drive bridge MAC hold across a forward time step, with and without a gate change pending.
+// Drive bridge bench for the MAC hold tests, which picks its test by +TEST=<name>.
 
-module tb_bridge_hold_step_pending;
+module tb_bridge_hold;
   timeunit 1ns; timeprecision 1ps;
 
-  localparam string TB_NAME = "tb_bridge_hold_step_pending";
   localparam int VARIANT_CODE = 1;
   localparam int N_GMII = 2;
   localparam int N_LINE = N_GMII;
@@ -129,48 +128,6 @@ module tb_bridge_hold_step_pending;
   `include "topregs_axil.svh"
   `include "topregs_checks.svh"
 
-  // PTP TIME
-  // Master time by core cycle, from the third edge after the reset rises,
-  // with the offset of every step from its edge on
-  localparam longint INCREMENT = longint'((1.0e9 / 360.0e6) * 4294967296.0);
-  localparam longint FIRST_CYCLE = 2;
-  localparam longint STEP_LEAD_NS = 1000;
-  longint core_cycles = 0;
-  longint step_edges[$];
-  longint step_offsets[$];
-
-  always @(posedge clk) begin
-    if (!rst_n) core_cycles <= 0;
-    else core_cycles <= core_cycles + 1;
-    if (core_cycles > WATCHDOG_CYCLES) $fatal(1, "watchdog: no end after %0d core cycles", core_cycles);
-  end
-
-  function automatic longint ns_at(longint cycle);
-    longint ns = cycle < FIRST_CYCLE ? 0 : ((cycle - FIRST_CYCLE) * INCREMENT) >>> 32;
-    foreach (step_edges[i]) if (cycle >= step_edges[i]) ns += step_offsets[i];
-    return ns;
-  endfunction
-
-  function automatic longint now_ns();
-    return ns_at(core_cycles);
-  endfunction
-
-  // Cycle in which the write of COMMAND is taken, with both channels
-  longint command_cycle = -1;
-  bit command_address = 1'b0;
-  bit command_data = 1'b0;
-
-  always @(posedge clk) begin
-    if (axil_awvalid === 1'b1 && axil_awready === 1'b1 && axil_awaddr == TIME_COMMAND)
-      command_address = 1'b1;
-    if (axil_wvalid === 1'b1 && axil_wready === 1'b1 && command_address) command_data = 1'b1;
-    if (command_address && command_data) begin
-      command_cycle = core_cycles;
-      command_address = 1'b0;
-      command_data = 1'b0;
-    end
-  end
-
   // REGISTERS
   localparam int PORT = 1;
   localparam logic [19:0] GATE = 20'h07000;
@@ -183,6 +140,7 @@ module tb_bridge_hold_step_pending;
   localparam logic [7:0] GATE_CONFIG_CHANGE = 8'h24;
   localparam logic [7:0] GATE_STATUS = 8'h28;
   localparam logic [7:0] GATE_CHANGE_TIME_NS = 8'h2C;
+  localparam logic [7:0] GATE_CHANGE_ERROR = 8'h38;
   localparam int TABLE_GATE_LIST = 'h20;
   localparam logic [19:0] TIME_STEP_NS = TIME + 'h030;
   localparam logic [19:0] TIME_STEP_SEC_LO = TIME + 'h034;
@@ -213,6 +171,50 @@ module tb_bridge_hold_step_pending;
     rd(gate_reg(offset + 4), sec, "gate time seconds");
     t = longint'(sec) * 1_000_000_000 + longint'(ns[29:0]);
   endtask
+
+  // PTP TIME
+  // Master time by core cycle, from the third edge after the reset rises,
+  // with the offset of every step from its edge on
+  localparam longint INCREMENT = longint'((1.0e9 / 360.0e6) * 4294967296.0);
+  localparam longint FIRST_CYCLE = 2;
+  localparam longint STEP_LEAD_NS = 1000;
+  longint core_cycles = 0;
+  longint step_edges[$];
+  longint step_offsets[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) core_cycles <= 0;
+    else core_cycles <= core_cycles + 1;
+    if (core_cycles > WATCHDOG_CYCLES) $fatal(1, "watchdog: no end after %0d core cycles", core_cycles);
+  end
+
+  function automatic longint ns_at(longint cycle);
+    longint ns = cycle < FIRST_CYCLE ? 0 : ((cycle - FIRST_CYCLE) * INCREMENT) >>> 32;
+    foreach (step_edges[i]) if (cycle >= step_edges[i]) ns += step_offsets[i];
+    return ns;
+  endfunction
+
+  function automatic longint now_ns();
+    return ns_at(core_cycles);
+  endfunction
+
+  // Cycle in which a write of the time unit's COMMAND or of CONFIG_CHANGE is
+  // taken, with both channels
+  longint command_cycle = -1;
+  bit command_address = 1'b0;
+  bit command_data = 1'b0;
+
+  always @(posedge clk) begin
+    if (axil_awvalid === 1'b1 && axil_awready === 1'b1 &&
+        (axil_awaddr == TIME_COMMAND || axil_awaddr == gate_reg(GATE_CONFIG_CHANGE)))
+      command_address = 1'b1;
+    if (axil_wvalid === 1'b1 && axil_wready === 1'b1 && command_address) command_data = 1'b1;
+    if (command_address && command_data) begin
+      command_cycle = core_cycles;
+      command_address = 1'b0;
+      command_data = 1'b0;
+    end
+  end
 
   // SETUP OF THE CASE
   localparam int PROBE_BYTES = 600;
@@ -433,6 +435,160 @@ module tb_bridge_hold_step_pending;
       fail($sformatf("%s: no continuation of the probe followed the hold of cycle %0d", name, k));
   endtask
 
+  // CHANGE ACCEPTANCE
+  // The old list holds for 500 ns and releases for 500 ns in each 3,000 ns
+  // cycle, and may extend its last cycle by 2,000 ns. The new list releases
+  // for 1,000 ns, then holds until its cycle ends. The change is requested
+  // 1,400 to 1,600 ns before an old cycle start S1 with Tc at S1 + 4,000 ns,
+  // so the cycle from S1 is extended to Tc and the old hold entry at
+  // S1 + 3,000 ns never starts.
+  localparam int ACCEPT_ENTRIES = 3;
+  localparam longint ACCEPT_CYCLE_NS = 3_000;
+  localparam longint OLD_EXTENSION_NS = 2_000;
+  localparam longint OLD_INTERVAL_NS[ACCEPT_ENTRIES] = '{500, 500, 2_000};
+  localparam logic [1:0] OLD_OP[ACCEPT_ENTRIES] = '{
+      mtn_pkg::GATE_OP_HOLD, mtn_pkg::GATE_OP_RELEASE, mtn_pkg::GATE_OP_SET};
+  localparam longint NEW_INTERVAL_NS[ACCEPT_ENTRIES] = '{1_000, 500, 1_500};
+  localparam logic [1:0] NEW_OP[ACCEPT_ENTRIES] = '{
+      mtn_pkg::GATE_OP_RELEASE, mtn_pkg::GATE_OP_HOLD, mtn_pkg::GATE_OP_SET};
+  localparam longint NEW_BASE_AFTER_S1_NS = 4_000;
+  localparam longint NEW_HOLD_OFFSET_NS = 1_000;
+  localparam longint ACCEPT_ADVANCE_NS[3] = '{0, 200, 400};
+  localparam longint REQUEST_LEAD_LO_NS = 1_400;  // t0 before S1
+  localparam longint REQUEST_LEAD_HI_NS = 1_600;
+  localparam longint WRITE_TAKEN_NS = 3;  // from the call of wr to its ready
+  localparam longint LIST_SETUP_NS = 4_000;  // least time from the choice of S1 to S1
+
+  task automatic write_gate_list(longint interval_ns[ACCEPT_ENTRIES],
+                                 logic [1:0] op[ACCEPT_ENTRIES], longint extension_ns,
+                                 longint base_ns);
+    for (int i = 0; i < ACCEPT_ENTRIES; i++) begin
+      logic [255:0] entry = '0;
+      entry[31:0] = 32'(interval_ns[i]);
+      entry[39:32] = 8'hFF;
+      entry[41:40] = op[i];
+      table_command(TABLE_GATE_LIST, (PORT << 9) | i, OP_WRITE, entry);
+      table_wait(ST_OK, -1, $sformatf("gate list entry %0d", i));
+    end
+    wr(gate_reg(GATE_ADMIN_LENGTH), 32'(ACCEPT_ENTRIES), "ADMIN_LIST_LENGTH");
+    wr(gate_reg(GATE_ADMIN_CYCLE), 32'(ACCEPT_CYCLE_NS), "ADMIN_CYCLE_TIME");
+    wr(gate_reg(GATE_ADMIN_EXTENSION), 32'(extension_ns), "ADMIN_CYCLE_EXTENSION");
+    write_time(GATE_ADMIN_BASE_NS, base_ns);
+  endtask
+
+  task automatic expect_gate_status(longint advance_ns, logic [1:0] flags, int entry,
+                                    string when);
+    logic [31:0] status;
+    rd(gate_reg(GATE_STATUS), status, "GATE_STATUS");
+    if (status[1:0] != flags || status[23:16] != 8'(entry))
+      fail($sformatf("advance %0d ns: GATE_STATUS %08h %s, expected RUNNING %0d, CONFIG_PENDING %0d and entry %0d",
+                     advance_ns, status, when, flags[1], flags[0], entry));
+  endtask
+
+  // A read that starts late could see the next rise or miss a rise that
+  // the check expects, so it fails the test
+  localparam longint READ_LATE_NS = 50;
+
+  task automatic read_holds_at(longint t_ns, output longint holds);
+    wait_until_ns(t_ns);
+    if (now_ns() > t_ns + READ_LATE_NS)
+      fail($sformatf("TX_MM_HOLDS read %0d ns late", now_ns() - t_ns));
+    read_holds(holds);
+  endtask
+
+  task automatic accept_extension(longint advance_ns);
+    longint origin;
+    longint s1;
+    longint tc;
+    longint lead;
+    longint t0;
+    longint change_ns;
+    longint holds[4];
+    logic [31:0] errors_before;
+    logic [31:0] errors_after;
+    logic [31:0] value;
+    int polls;
+
+    // Old list from a fresh start
+    wr(gate_reg(GATE_CONTROL), 32'd0, "GATE_CONTROL");
+    wr(gate_reg(GATE_HOLD_ADVANCE), 32'(advance_ns), "HOLD_ADVANCE");
+    wr(gate_reg(GATE_CONTROL), 32'd1, "GATE_CONTROL");
+    write_gate_list(OLD_INTERVAL_NS, OLD_OP, OLD_EXTENSION_NS, 0);
+    wr(gate_reg(GATE_CONFIG_CHANGE), 32'd1, "CONFIG_CHANGE");
+    repeat (ACCEPT_CYCLES + 10) @(posedge clk);
+    read_time(GATE_CHANGE_TIME_NS, origin);
+    wait_until_ns(origin + 100);
+    polls = 0;
+    do rd(gate_reg(GATE_STATUS), value, "GATE_STATUS");
+    while (value[1:0] != 2'b10 && ++polls < 100);
+    if (value[1:0] != 2'b10) begin
+      fail($sformatf("advance %0d ns: the old list is not running, GATE_STATUS %08h", advance_ns,
+                     value));
+      return;
+    end
+
+    // New list, based 4,000 ns after the chosen old cycle start
+    s1 = origin + ((now_ns() + LIST_SETUP_NS - origin) / ACCEPT_CYCLE_NS + 1) * ACCEPT_CYCLE_NS;
+    tc = s1 + NEW_BASE_AFTER_S1_NS;
+    write_gate_list(NEW_INTERVAL_NS, NEW_OP, 0, tc);
+    if (now_ns() > s1 - 2_100)
+      fail($sformatf("advance %0d ns: the new list was written only %0d ns before S1", advance_ns,
+                     s1 - now_ns()));
+
+    // Before the request, after the hold of the cycle before S1 has fallen
+    read_holds_at(s1 - 2_000, holds[0]);
+    rd(gate_reg(GATE_CHANGE_ERROR), errors_before, "CONFIG_CHANGE_ERROR");
+
+    // Request with t0 1,400 to 1,600 ns before S1
+    lead = longint'($urandom_range(REQUEST_LEAD_HI_NS - 40, REQUEST_LEAD_LO_NS + 40));
+    wait_until_ns(s1 - lead - WRITE_TAKEN_NS);
+    command_cycle = -1;
+    wr(gate_reg(GATE_CONFIG_CHANGE), 32'd1, "CONFIG_CHANGE");
+    if (command_cycle < 0) fail($sformatf("advance %0d ns: the CONFIG_CHANGE write was not seen",
+                                          advance_ns));
+    t0 = ns_at(command_cycle);
+    $display("advance %0d ns: old list from %0d ns, S1 %0d ns, t0 %0d ns before S1, Tc %0d ns",
+             advance_ns, origin, s1, s1 - t0, tc);
+    if (s1 - t0 < REQUEST_LEAD_LO_NS || s1 - t0 > REQUEST_LEAD_HI_NS)
+      fail($sformatf("advance %0d ns: t0 came %0d ns before S1, not %0d to %0d ns", advance_ns,
+                     s1 - t0, REQUEST_LEAD_LO_NS, REQUEST_LEAD_HI_NS));
+
+    // Through the extended cycle into the new list
+    read_holds_at(s1 + 1_500, holds[1]);
+
+    // Taken and pending, with Tc at the base time
+    wait_until_ns(s1 + 1_600);
+    rd(gate_reg(GATE_CHANGE_ERROR), errors_after, "CONFIG_CHANGE_ERROR");
+    read_time(GATE_CHANGE_TIME_NS, change_ns);
+    if (errors_after != errors_before)
+      fail($sformatf("advance %0d ns: CONFIG_CHANGE_ERROR went from %0d to %0d", advance_ns,
+                     errors_before, errors_after));
+    if (change_ns != tc)
+      fail($sformatf("advance %0d ns: change time %0d ns, expected the base time %0d ns",
+                     advance_ns, change_ns, tc));
+
+    wait_until_ns(s1 + 3_250);
+    expect_gate_status(advance_ns, 2'b11, 2, "250 ns after the removed old cycle start");
+    read_holds_at(tc + 300, holds[2]);
+    expect_gate_status(advance_ns, 2'b10, 0, "300 ns after Tc");
+    read_holds_at(tc + NEW_HOLD_OFFSET_NS + 250, holds[3]);
+    expect_gate_status(advance_ns, 2'b10, 1, "in the new hold entry");
+    $display("advance %0d ns: TX_MM_HOLDS %0d at S1 - 2,000 ns, %0d at S1 + 1,500 ns, %0d at Tc + 300 ns, %0d at Tc + 1,250 ns",
+             advance_ns, holds[0], holds[1], holds[2], holds[3]);
+
+    // One rise for S1, none in the extension or the new release entry, one
+    // for the new hold entry
+    if (holds[1] - holds[0] != 1)
+      fail($sformatf("advance %0d ns: TX_MM_HOLDS rose by %0d from S1 - 2,000 to S1 + 1,500 ns, expected 1 for the hold entry at S1",
+                     advance_ns, holds[1] - holds[0]));
+    if (holds[2] != holds[1])
+      fail($sformatf("advance %0d ns: TX_MM_HOLDS rose by %0d from S1 + 1,500 ns to Tc + 300 ns; the cycle from S1 ends at Tc, so the old hold entry at S1 + 3,000 ns never starts and the level stays clear",
+                     advance_ns, holds[2] - holds[1]));
+    if (holds[3] - holds[2] != 1)
+      fail($sformatf("advance %0d ns: TX_MM_HOLDS rose by %0d from Tc + 300 ns to Tc + 1,250 ns, expected 1 for the new hold entry at Tc + 1,000 ns",
+                     advance_ns, holds[3] - holds[2]));
+  endtask
+
   // MAIN
   initial begin
     logic [255:0] entry;
@@ -448,6 +604,11 @@ module tb_bridge_hold_step_pending;
     int control_ahead;
     int base_ahead;
     int polls;
+    string test_name;
+
+    if ($value$plusargs("TEST=%s", test_name) == 0) $fatal(1, "no test given: run with +TEST=<name>");
+    if (test_name != "tb_bridge_hold_step_pending" && test_name != "tb_bridge_hold_accept_extension")
+      $fatal(1, "no test named %s in tb_bridge_hold", test_name);
 
     // Case of this seed, or the one given by +step_case=<n>
     step_case = int'($urandom_range(STEP_CASES - 1));
@@ -491,63 +652,67 @@ module tb_bridge_hold_step_pending;
     while (data[3] !== 1'b1 && ++polls < 2_000);
     if (data[3] !== 1'b1) fail($sformatf("preemption never active, MM_STATUS %08h", data));
 
-    // The list runs from its first Tc, one hold a cycle
-    wr(gate_reg(GATE_HOLD_ADVANCE), 32'(HOLD_ADVANCE_NS), "HOLD_ADVANCE");
-    wr(gate_reg(GATE_CONTROL), 32'd1, "GATE_CONTROL");
-    write_list(0);
-    wr(gate_reg(GATE_CONFIG_CHANGE), 32'd1, "CONFIG_CHANGE");
-    repeat (ACCEPT_CYCLES + 10) @(posedge clk);
-    read_time(GATE_CHANGE_TIME_NS, origin_ns);
-    $display("port %0d: list of %0d ns cycles from %0d ns, case %0d, landing %0d ns ahead of the hold entry",
-             PORT, CYCLE_NS, origin_ns, step_case, landing_ns);
+    if (test_name == "tb_bridge_hold_accept_extension") begin
+      foreach (ACCEPT_ADVANCE_NS[i]) accept_extension(ACCEPT_ADVANCE_NS[i]);
+    end else begin
+      // The list runs from its first Tc, one hold a cycle
+      wr(gate_reg(GATE_HOLD_ADVANCE), 32'(HOLD_ADVANCE_NS), "HOLD_ADVANCE");
+      wr(gate_reg(GATE_CONTROL), 32'd1, "GATE_CONTROL");
+      write_list(0);
+      wr(gate_reg(GATE_CONFIG_CHANGE), 32'd1, "CONFIG_CHANGE");
+      repeat (ACCEPT_CYCLES + 10) @(posedge clk);
+      read_time(GATE_CHANGE_TIME_NS, origin_ns);
+      $display("port %0d: list of %0d ns cycles from %0d ns, case %0d, landing %0d ns ahead of the hold entry",
+               PORT, CYCLE_NS, origin_ns, step_case, landing_ns);
 
-    // CONTROL
-    // No change pending: the step lands in the list in force
-    k = cycle_of(now_ns()) + 2;
-    if (now_ns() > cycle_start(k) - 8_600) k++;
-    step_across("no change pending", k, control_ahead, landing_ns);
+      // CONTROL
+      // No change pending: the step lands in the list in force
+      k = cycle_of(now_ns()) + 2;
+      if (now_ns() > cycle_start(k) - 8_600) k++;
+      step_across("no change pending", k, control_ahead, landing_ns);
 
-    // CHANGE PENDING
-    // The same list on the running origin, base_ahead cycles on
-    request_cycle = cycle_of(now_ns());
-    base_ns = cycle_start(request_cycle + base_ahead);
-    write_list(base_ns);
-    wr(gate_reg(GATE_CONFIG_CHANGE), 32'd1, "CONFIG_CHANGE");
-    repeat (ACCEPT_CYCLES + 10) @(posedge clk);
-    rd(gate_reg(GATE_STATUS), status, "GATE_STATUS");
-    read_time(GATE_CHANGE_TIME_NS, change_ns);
-    if (status[1:0] != 2'b11)
-      fail($sformatf("GATE_STATUS %08h after the request, expected running with a change pending",
-                     status));
-    if (change_ns != base_ns)
-      fail($sformatf("change time %0d ns, expected the base time %0d ns", change_ns, base_ns));
-    k = cycle_of(now_ns()) + 1;
-    while (now_ns() > cycle_start(k) - 8_600) k++;
-    ahead = step_case == TC_CASE ? int'(cycle_of(base_ns) - k) : step_case + 1;
-    if (ahead < 1 || cycle_start(k + ahead) > base_ns)
-      fail($sformatf("the step from cycle %0d does not land ahead of a hold entry up to Tc %0d ns",
-                     k, base_ns));
-    step_across(step_case == TC_CASE ? "change pending, onto Tc" : "change pending", k, ahead,
-                landing_ns);
+      // CHANGE PENDING
+      // The same list on the running origin, base_ahead cycles on
+      request_cycle = cycle_of(now_ns());
+      base_ns = cycle_start(request_cycle + base_ahead);
+      write_list(base_ns);
+      wr(gate_reg(GATE_CONFIG_CHANGE), 32'd1, "CONFIG_CHANGE");
+      repeat (ACCEPT_CYCLES + 10) @(posedge clk);
+      rd(gate_reg(GATE_STATUS), status, "GATE_STATUS");
+      read_time(GATE_CHANGE_TIME_NS, change_ns);
+      if (status[1:0] != 2'b11)
+        fail($sformatf("GATE_STATUS %08h after the request, expected running with a change pending",
+                       status));
+      if (change_ns != base_ns)
+        fail($sformatf("change time %0d ns, expected the base time %0d ns", change_ns, base_ns));
+      k = cycle_of(now_ns()) + 1;
+      while (now_ns() > cycle_start(k) - 8_600) k++;
+      ahead = step_case == TC_CASE ? int'(cycle_of(base_ns) - k) : step_case + 1;
+      if (ahead < 1 || cycle_start(k + ahead) > base_ns)
+        fail($sformatf("the step from cycle %0d does not land ahead of a hold entry up to Tc %0d ns",
+                       k, base_ns));
+      step_across(step_case == TC_CASE ? "change pending, onto Tc" : "change pending", k, ahead,
+                  landing_ns);
 
-    // The change stays pending up to Tc and takes effect there
-    rd(gate_reg(GATE_STATUS), status, "GATE_STATUS");
-    if (step_case == TC_CASE && status[1:0] != 2'b10)
-      fail($sformatf("GATE_STATUS %08h after Tc, expected running and no change pending", status));
-    if (step_case != TC_CASE && status[1:0] != 2'b11)
-      fail($sformatf("GATE_STATUS %08h before Tc, expected running with a change pending", status));
+      // The change stays pending up to Tc and takes effect there
+      rd(gate_reg(GATE_STATUS), status, "GATE_STATUS");
+      if (step_case == TC_CASE && status[1:0] != 2'b10)
+        fail($sformatf("GATE_STATUS %08h after Tc, expected running and no change pending", status));
+      if (step_case != TC_CASE && status[1:0] != 2'b11)
+        fail($sformatf("GATE_STATUS %08h before Tc, expected running with a change pending", status));
 
-    // Both probes left whole or in fragments, none too long
-    repeat (4_000) @(posedge clk);
-    rd(EGRESS_TOO_LONG + 20'(4 * PORT), data, "TOO_LONG");
-    if (data != 0) fail($sformatf("port %0d: %0d copies dropped as too long", PORT, data));
-    rd(port_region(PORT) + PORT_TX_MM_FRAGMENTS, data, "TX_MM_FRAGMENTS");
-    $display("port %0d: %0d preemptable packets started, %0d inside a hold, %0d continuations counted",
-             PORT, preemptable_starts, starts_in_hold, data);
-    if (data == 0) fail($sformatf("port %0d: no frame was preempted", PORT));
+      // Both probes left whole or in fragments, none too long
+      repeat (4_000) @(posedge clk);
+      rd(EGRESS_TOO_LONG + 20'(4 * PORT), data, "TOO_LONG");
+      if (data != 0) fail($sformatf("port %0d: %0d copies dropped as too long", PORT, data));
+      rd(port_region(PORT) + PORT_TX_MM_FRAGMENTS, data, "TX_MM_FRAGMENTS");
+      $display("port %0d: %0d preemptable packets started, %0d inside a hold, %0d continuations counted",
+               PORT, preemptable_starts, starts_in_hold, data);
+      if (data == 0) fail($sformatf("port %0d: no frame was preempted", PORT));
+    end
 
     $display("%0d errors", errors);
-    if (errors == 0) $display("PASS %s", TB_NAME);
+    if (errors == 0) $display("PASS %s", test_name);
     $finish;
   end
 

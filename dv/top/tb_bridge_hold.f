@@ -1,4 +1,4 @@
 -F ../../rtl/drive_bridge.f
 +incdir+../topregs
 ../topregs/topregs_gmii_partner.sv
-tb_bridge_hold_step_pending.sv
+tb_bridge_hold.sv
