@@ -637,6 +637,25 @@ own, each with a model written from the standard and the specification.
        accepted only until the walk of a pending list has ended, and for a
        pending list's first run past 2^20 - 1 ns. Every kind of check and
        every scenario has a minimum count.
+   * - ``tb_gate_accept_random``
+     - Both ports' gate engines alone, each taking 200 changes in a row, so
+       that every new list is the old list of the next change. Lists have 1
+       to 6 entries of random operations, cycles of 200 ns to 10 us,
+       extensions from 0 to the cycle less 1 ns, and intervals short of,
+       equal to or past the cycle. Tc falls inside the extension of an old
+       cycle, at its limit, 1 to 4 ns past it, at a regular cycle end or
+       anywhere in two cycles, and A falls just before or just after that
+       cycle's start or one to several old cycles earlier. A base in the
+       past is used where it gives the same Tc. ``HOLD_ADVANCE`` stays
+       below the span of seven consecutive entries of either list and of
+       the change between them, and is written only where ``hold`` stays
+       low under the old and the new value. From each acceptance to two new
+       cycles after Tc, and between changes, ``hold``, ``hold_remain`` and
+       ``hold_limited`` are checked in every cycle against a model of the
+       extension rule and the MAC hold rule, with the 6 ns early rise, and
+       the gate states are checked in every cycle. The cycles from t0 to
+       the acceptance are left out for ``hold``. Every kind of change has a
+       minimum count.
    * - ``tb_frer``, ``tb_frer_bridge``, ``tb_frer_full``
      - The replication unit against a model of 802.1CB recovery: random
        loss, duplication and reordering within and beyond the history, rogue

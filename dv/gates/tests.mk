@@ -12,3 +12,6 @@ SEEDS_tb_gate_hold_step_pending := 1 2 3
 DUT_tb_gate_hold_step_pending := mtn_gates
 SEEDS_tb_gate_hold_accept_extension := 1 2 3
 DUT_tb_gate_hold_accept_extension := mtn_gates
+SEEDS_tb_gate_accept_random := 1 2 3
+REGRESS_SEEDS_tb_gate_accept_random := 4 5 6 7 8 9 10
+DUT_tb_gate_accept_random := mtn_gates
