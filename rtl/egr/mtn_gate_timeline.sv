@@ -401,8 +401,8 @@ module mtn_gate_timeline #(
     end else if (accept_now) begin
       // The walk refills the items behind the first one, so the levels of
       // those already passed are carried until it has passed them again.
-      // Items that the change removes, and those at or after the change
-      // time, are walked anew and not carried.
+      // Items that the change removes never run and are not carried, and
+      // those at or after the change time are walked anew.
       count_d  = keep_first ? COUNT_W'(1) : '0;
       passed_d = (keep_first && (passed_q != '0)) ? COUNT_W'(1) : '0;
       for (int unsigned i = 1; i < LOOKAHEAD; i++) begin
@@ -414,8 +414,7 @@ module mtn_gate_timeline #(
         rise_valid_d = 1'b1;
         rise_place_d = COUNT_W'(accept_rise_place);
       end else begin
-        rise_valid_d = rise_valid_q && keep_first && !time_ge(rise_start_q, change_time_i) &&
-            !removed[PLACE_W'(rise_place_q)];
+        rise_valid_d = rise_valid_q && keep_first && !time_ge(rise_start_q, change_time_i);
       end
     end else begin
       if (advance_step) passed_d = passed_q + 1'b1;
@@ -449,8 +448,8 @@ module mtn_gate_timeline #(
     end
 
     // In the cycle of an acceptance hold still looks at the items passed
-    // before it and in it that run under the change, and from the next
-    // cycle at the carried levels and the rise.
+    // before it and in it that start before the change time, and from the
+    // next cycle at the carried levels and the rise.
     hold_passed_d = accept_now ? passed_q + COUNT_W'(advance_step) : passed_d;
   end
 
@@ -671,7 +670,7 @@ module mtn_gate_timeline #(
     // head, so the lag does not show.
     ahead_level = 1'b0;
     for (int unsigned i = 0; i < LOOKAHEAD; i++) begin
-      if ((i < 32'(hold_passed_d)) && (survives[i] || !accept_now)) begin
+      if ((i < 32'(hold_passed_d)) && (before_change[i] || !accept_now)) begin
         ahead_level |= items_d[i].level;
       end
     end
@@ -757,14 +756,32 @@ module mtn_gate_timeline #(
   assign removal_now = removal_of(accept_time_i, change_time_i, slot_cycle_i[head_q.slot],
                                   slot_span_i[head_q.slot]);
 
+  // Below E of the running list, Tc - E wraps, which leaves nothing removed.
+  logic cut_wraps;
+  assign cut_wraps = ns_of(change_time_i) + 80'(slot_cycle_i[head_q.slot]) <
+      80'(slot_span_i[head_q.slot]);
+
   `MTN_ASSERT(RemovalSettled,
-              HOLD_OPS && (accept_i || accept_now) |-> ns_of(removal_q) == removal_now, clk_i,
-              rst_ni)
+              HOLD_OPS && (accept_i || accept_now) && !cut_wraps |->
+                  ns_of(removal_q) == removal_now, clk_i, rst_ni)
+  `MTN_ASSERT(RemovalPastChange,
+              HOLD_OPS && (accept_i || accept_now) && cut_wraps |->
+                  time_ge(removal_q, change_time_i), clk_i, rst_ni)
   `MTN_ASSERT(KeptRuns,
               HOLD_OPS && accept_now && keep_first |-> !time_ge(head_start_q, removal_q) &&
                   !(items_q[0].cycle_start && time_ge(items_q[0].start, removal_q)), clk_i, rst_ni)
   `MTN_ASSERT(RiseFilledAtAccept,
               accept_now && keep_first && rise_valid_q |-> rise_place_q < count_q, clk_i, rst_ni)
+  // A rise kept from a step lies within a cycle after the step point, which
+  // comes before the request, so no removed cycle can hold it.
+  `MTN_ASSERT(RetainedRiseRuns,
+              accept_now && keep_first && rise_valid_q && !accept_rise |->
+                  !removed[PLACE_W'(rise_place_q)], clk_i, rst_ni)
+  // Removed items are passed only behind the entry of the extended cycle
+  // with the same offset, so the acceptance cycle needs no removal mask.
+  `MTN_ASSERT(RemovedPassedCovered,
+              accept_now && keep_first && ((item_levels & removed & passed) != '0) |->
+                  ((item_levels & survives & passed) != '0), clk_i, rst_ni)
   // The refill walks the change in, so an item that it puts where a rise or
   // a carried level waits must be the same entry. A rise or level taken from
   // a removed item would meet an entry of the new list there.
@@ -780,9 +797,6 @@ module mtn_gate_timeline #(
   `MTN_COVER(AcceptDropsRemovedCarry,
              accept_now && keep_first && ((item_levels & before_change & removed & passed) != '0),
              clk_i, rst_ni)
-  `MTN_COVER(AcceptDropsRetainedRise,
-             accept_now && keep_first && rise_valid_q && removed[PLACE_W'(rise_place_q)], clk_i,
-             rst_ni)
 `endif
 
 endmodule
