@@ -70,9 +70,11 @@ Each of these is in ``dv/known_failures.txt``.
 
 * ``tb_psfp_step_ends`` and ``tb_psfp_bridge_step_ends`` (seed 1): a stream
   gate change just after a time step lands late (LR-11, under policing).
-* ``tb_gate_engine`` seed 3, a seed of ``make regress``: ``hold`` rises at
-  a change acceptance for an old entry that the extension to Tc removes
-  (see the gates section).
+* ``tb_gate_accept_random`` (seeds 1 to 3, and 4 to 10 in ``make
+  regress``): ``hold_remain`` reads below its rule while a change is
+  pending (``HoldRemainBelowBeforeTc``, every seed), and ``hold`` rises late
+  after an acceptance when ``HOLD_ADVANCE`` reaches the new list
+  (``HoldLowAtAcceptance``, seeds 2, 3 and 6 to 10). See the gates section.
 * Branch coverage below 90% in ``make ci`` (see above), listed as
   ``coverage.<variant>.branches`` so that the target reports the miss and
   fails only on a build, a run or a count that fails.
@@ -250,7 +252,9 @@ Gates and scheduler
 * ``remain`` and ``hold_remain`` are 0 for 8 cycles after a new list takes
   effect and after a step, while the run table read passes its pipeline. A
   run that lasts more than 2^20 - 1 ns past the end of the current entry is
-  taken as ending there.
+  taken as ending there, and in the first 5 cycles of an entry one that
+  lasts more than 2^20 - 1 ns past the entry's start is taken as ending
+  there.
 * While a change is pending, a class that stays open through a whole old
   cycle and into the next one, which the change extends to Tc, is bounded
   by that cycle's regular end. Only the cycle in progress is checked for
@@ -267,6 +271,15 @@ Gates and scheduler
   run table.
 * A step that becomes pending while a change is being prepared cancels the
   change and counts it as an error.
+* A step that becomes pending in the last wait cycle of a preparation (297
+  cycles after the request) cancels the change and counts the error, but
+  the acceptance still follows: ``accepted_o`` pulses, the generation
+  advances, which the specification rules out for a cancelled change, and
+  the timeline runs an acceptance for it. This was seen in a throw-away
+  simulation during review, and no test in the suite reaches it.
+* ``ChangeFirstOrder`` in the remainder unit fails from reset when a run
+  starts from unknown values instead of random ones, because it samples
+  registers that have no reset. Every test starts from random values.
 * A copy behind an earlier copy of its queue in flight still takes that
   copy's latest start when it is earlier, so that order holds. It can then
   be late although it would have fit its own window, but it is never given
@@ -291,13 +304,26 @@ Gates and scheduler
   dropped until the next change (RR-13). A smaller one has the same fault
   the other way.
 * Until a change is accepted, the lookahead that drives ``hold`` follows
-  the old list's regular cycles. A ``HOLD_ADVANCE`` that reaches from the
-  acceptance to Tc less the old cycle time extension (about 3,250 ns less
-  the extension when Tc is at its earliest) lets ``hold`` follow old
-  entries that the change removes, and after the acceptance the levels of
-  such entries before Tc that the lookahead holds, passed or not, still
-  count in ``hold`` until the lookahead has been walked again past them.
-  No test covers this.
+  the old list's regular cycles. A ``HOLD_ADVANCE`` that reaches from before
+  the acceptance to an old cycle that the change removes (about 3,250 ns
+  less the extension when Tc is at its earliest) lets ``hold`` follow that
+  cycle's entries until the acceptance. ``tb_gate_hold_accept_extension``
+  reports ``hold`` in those cycles without failing on it.
+* When ``HOLD_ADVANCE`` reaches Tc before the acceptance and the new list's
+  level is set at Tc, ``hold`` rises only when the walk that follows the
+  acceptance reaches the new list, up to 26 cycles after the acceptance
+  (``tb_gate_accept_random`` seeds 2, 3 and 6 to 10, with advances of
+  3,452 to 9,194 ns).
+* While a change is pending, ``hold_remain`` takes the next hold entry of
+  the old list's regular cycles, also when the extension of an old cycle
+  to Tc removes that entry. It then reads below its rule, by up to a whole
+  old cycle, which is the safe direction (``tb_gate_accept_random``, every
+  seed).
+* A smaller ``HOLD_ADVANCE`` written while ``hold`` is high leaves it high
+  until the next hold entry starts, although the rule with the new advance
+  clears it from the fourth cycle after the write. ``tb_gate_accept_random``
+  therefore writes the advance only where ``hold`` stays low under both
+  values, and no test covers this.
 * The gate change bench (``tb_gate_hold_step_pending`` and its
   neighbours) counts the rises of ``hold`` by the rule without the 6 ns by
   which ``hold`` may rise early, while its cycle check allows them. A step
@@ -306,13 +332,6 @@ Gates and scheduler
   design that keeps ``hold`` high. This was seen when the bench's processes,
   and so its random streams, were rearranged (seed 3, both ports, 14 rises
   against 15), not on its CI seeds.
-* At a change acceptance the timeline takes the first hold level of its
-  lookahead before Tc as the next rise, even when the extension of the old
-  list's cycle to Tc removes that entry. ``hold`` is then high from that
-  entry's start less ``HOLD_ADVANCE`` until Tc, at any advance, 0
-  included. ``tb_gate_engine`` seed 3, a seed of ``make regress``, reaches
-  it (118 errors, about 119 cycles on port 1). A mend would drop the rise
-  when the walk finds the cycle that ends at Tc.
 * After a time step of about 1.7 x 10^9 s, a change requested right away
   gave a ``remain`` of 1,068,434 ns where the close was 20,593 ns ahead, the
   unsafe direction (``tb_sched`` seed 8, a seed outside CI, not traced).

@@ -553,6 +553,18 @@ own, each with a model written from the standard and the specification.
        every cycle against the model and must not fall at the acceptance.
        A second request during each port's first preparation must be
        counted in ``CONFIG_CHANGE_ERROR`` within two cycles.
+   * - ``tb_sched_hold_accept_extension``
+     - The 1G port with the MAC merge active (addFragSize 0) and no
+       traffic runs a 500 ns hold, a 500 ns release and a 2,000 ns
+       SetGateStates entry in a 3,000 ns cycle with a 2,000 ns extension. A
+       new list is requested 1,420 to 1,585 ns before an old cycle start S1
+       with its base time at S1 + 4,000 ns, so the cycle from S1 is extended
+       to Tc and the old hold entry at S1 + 3,000 ns never starts. This is
+       done with ``HOLD_ADVANCE`` 0, 200, 400 and 3,800 ns, the last
+       reaching the removed entry at the acceptance. ``hold`` is checked in
+       every cycle from S1 - 2,400 ns to Tc + 2,500 ns against the rule
+       worked out from the two lists, and its rises are counted between
+       S1 + 1,500 ns, Tc + 300 ns and Tc + 1,250 ns.
    * - ``tb_sched_hold_step``
      - Steps forward and back that land 20 to 600 ns before a hold entry
        with ``HOLD_ADVANCE`` 400 ns, with the hold entry inside the cycle of
