@@ -50,14 +50,16 @@ Features not built
   by ``tb_mac_merge_gmii``), which follows from the standard's larger
   minimum fragment.
 * Timing at the slow corner with every unit in (``make synth``), with 40 ps
-  of clock uncertainty and loaded ports, on the RTL of commit e6d45e9: the
-  drive bridge meets the core clock by 209 ps on ideal clocks and 349 ps by
+  of clock uncertainty and loaded ports, on the RTL of commit 2045d83: the
+  drive bridge meets the core clock by 237 ps on ideal clocks and 368 ps by
   the estimate of the layout, with synthesis aimed at 90% of the period.
-  The cell switch misses by 69 ps on ideal clocks at 150 endpoints (the hold
-  bound of the port gate remainder units, the credit loop of the shapers
-  and the host transmit FIFO's read on ``m_axis_tready_i``) and by 40 ps by
-  the estimate, whose latest path is a shaper's credit loop. Each of these
-  paths needs one more register. See ``doc/timing.rst``.
+  The cell switch meets it by 78 ps by the estimate but misses by 37 ps on
+  ideal clocks at 47 endpoints, all in the port gate remainder units (the
+  slot bit of stage 2 in front of the clamps of ``hold_left3_q`` and
+  ``left3_q``), which need one more register. The shapers' credit loop and
+  the host transmit FIFO's read on ``m_axis_tready_i`` missed in an
+  earlier run with the same logic (run 10 of the timing note's record) and
+  can miss again. See ``doc/timing.rst``.
 * The clock-crossing bounds (one core period on the data path between any
   two clocks) are met in synthesis by both variants and in OpenROAD's timer
   on the drive bridge's netlist, but no layout has applied them, so no

@@ -128,9 +128,8 @@ Results
 -------
 
 We ran ``make synth-cell_switch SYN_THREADS=4`` and ``make
-synth-drive_bridge SYN_THREADS=4`` on commit e6d45e9. The commits after it
-change tests, documents and assertions, and pass the configuration to the
-admission limits of commit as an argument, which changes no logic.
+synth-drive_bridge SYN_THREADS=2`` on commit 2045d83. The commits after it
+change tests and documents only.
 
 .. list-table::
    :header-rows: 1
@@ -139,65 +138,65 @@ admission limits of commit as an argument, which changes no logic.
      - Cell switch
      - Drive bridge
    * - Cells, registers
-     - 2,659,979, 601,746
-     - 760,040, 179,773
+     - 2,699,674, 605,151
+     - 763,150, 180,466
    * - Area (um2)
-     - 947,064
-     - 226,632
+     - 951,567
+     - 227,471
    * - RAM macros
      - 855 (81 of 2,048 x 39, 20 of 256 x 256, 80 of 256 x 32, 577
        register files of 128 x 64, 97 of 64 x 64)
      - not counted
    * - Core clock by the estimate of the layout
-     - missed by 40 ps
-     - met, +349 ps (aimed at 90% of the period)
+     - met, +78 ps
+     - met, +368 ps (aimed at 90% of the period)
    * - Core clock on ideal clocks, failing endpoints
-     - -69 ps, 150
-     - +209 ps, 0
+     - -37 ps, 47
+     - +237 ps, 0
    * - Line clocks, least slack
-     - +568 ps (``xgmii_rx0``)
-     - +935 ps (``gmii_tx``)
+     - +757 ps (``xgmii_rx1``)
+     - +873 ps (``gmii_tx``)
    * - Outputs, least slack
-     - +787 ps
-     - +723 ps
+     - +812 ps
+     - +875 ps
    * - Crossing endpoints, least slack against 2,778 ps
-     - 143,954, +698 ps (``xgmii_tx`` to ``core``), none failing
+     - 143,950, +699 ps (``gmii_tx`` to ``core``), none failing
      - 17,199, +858 ps (``gmii_tx`` to ``core``), none failing
    * - Synthesis CPU time, memory
-     - 622 s, 9.5 GB
-     - 168 s, 2.7 GB
+     - 718 s, 9.7 GB
+     - 188 s, 2.3 GB
 
 The drive bridge meets the core clock by both figures. The cell switch
-misses it by 1.4% of the period. The miss is small enough that synthesis
-sizes every path to it rather than giving the clock up. Its failing
-endpoints on ideal clocks are in three units:
+meets it by the estimate of the layout and misses it on ideal clocks by
+1.3% of the period, at 47 endpoints, all in the port gate remainder units:
 
 .. list-table::
    :header-rows: 1
 
-   * - Unit
-     - Failing endpoints
+   * - Endpoints
+     - Count
      - Worst slack (ps)
      - Worst path
-   * - Port gate remainder units (``u_remain``)
-     - 46
-     - -69
-     - ``tag2_q`` (the slot) to ``hold_left3_q``, and ``tag0_q`` to
-       ``close1_q`` (-5 ps)
-   * - Credit-based shapers (``u_cbs``)
-     - 19
-     - -43
-     - ``credit_q`` to ``credit_q``, the credit loop
-   * - Host transmit FIFO (``u_host_tx.u_words``)
-     - 85
-     - -32
-     - ``m_axis_tready_i`` to ``out_q``, the RAM output register
+   * - ``hold_left3_q``
+     - 16
+     - -37
+     - ``tag2_q`` (the slot) to ``hold_left3_q``
+   * - ``left3_q``
+     - 29
+     - -10
+     - ``tag2_q`` to ``left3_q``
+   * - ``close1_q``
+     - 2
+     - -2
+     - ``tag0_q`` to ``close1_q``
 
-The latest path of the estimate is the credit loop of a shaper
-(``step_q`` to ``credit_q``). In the remainder units the slot bit of stage 2
-still selects the table flags and the open mask in front of the clamp, and
-the host transmit FIFO reads on the ready input within the cycle. Each
-needs one more register off these paths.
+The latest path of the estimate is also ``tag2_q`` to ``left3_q``. In the
+remainder units the slot bit of stage 2 still selects the table flags and
+the open mask in front of the clamp, and needs one more register off these
+paths. The shapers' credit loop and the host transmit FIFO's read on
+``m_axis_tready_i``, which missed in run 10, meet in this run. Their logic
+has not changed since run 10, which run 11 repeats exactly, so synthesis
+took a different course on the changed netlist, and they can miss again.
 
 Units synthesized alone
 -----------------------
@@ -553,8 +552,32 @@ is aimed at 90% of the period from run 6H on.
      - -69 (150) and +209 (0)
      - Meter products and sums with parallel carries, the stream gate change
        check and commit admission re-staged, the remainder unit's hold order
-       registered, and the step scan into the next old cycle. Reported
-       above.
+       registered, and the step scan into the next old cycle. Misses in the
+       remainder units' hold bound, a shaper's credit loop and the host
+       transmit FIFO.
+   * - 11
+     - Cell switch, commit ba2bcf6
+     - 2,659,979
+     - -40
+     - -69 (150)
+     - No logic changed since run 10, and every figure is that of run 10.
+   * - 12
+     - Cell switch, commit c0af3fb
+     - 2,698,240
+     - +44
+     - -10 (22)
+     - The gate timeline leaves out the old cycles that a change removes
+       at its acceptance. The crossing reports were stopped, because the
+       next commit changes the acceptance logic.
+   * - 13
+     - Both, commit 2045d83
+     - 2,699,674 and 763,150
+     - +78 and +368
+     - -37 (47) and +237 (0)
+     - Two acceptance masks that could never act replaced by assertions.
+       Misses in the remainder units alone. Reported above. The first
+       attempt of the cell switch was stopped during its crossing reports
+       and run again, with the same core figures.
 
 Notes
 -----

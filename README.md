@@ -171,7 +171,7 @@ runs check zero loss and every assertion, but their figures are not results.
 The figures below were measured by the make target named in each row. The
 targets are those of the requirements. The `synth` row with every module
 kept and the `tb_perf_linerate_*` rows come from runs before this tree's
-changes, the other `synth` rows from commit e6d45e9 of this tree, and the
+changes, the other `synth` rows from commit 2045d83 of this tree, and the
 full-size `tb_perf_tsn_1518` and `tb_perf_tsn_mixed` runs from commit
 da700f1. The `test` and `perf-short` rows come from the CI run of commit
 643f549, and the `coverage` and `.ci/run` rows from the CI runs named in
@@ -193,11 +193,11 @@ them.
 | Latency statistics against the model | exact, also across offset steps | exact | `test` (`tb_top_ptp_step`, every top-level test) |
 | Per-stream invariant, frames times copies against copies sent plus drops | exact in every top-level test, buffer exhaustion with replicated copies included | exact | `test` (`tb_top_exhaust`, `tb_top_exhaust_frer`, every top-level test) |
 | Destination-keyed streams with random keys accepted | 1,024 of 1,024 | all | `test` (`tb_top_streams`) |
-| Core clock, worst setup slack at the slow corner, ideal clocks, with 40 ps of clock uncertainty and loaded ports | drive bridge +209 ps (+349 ps by the estimate of the layout, synthesis aimed at 90% of the period); cell switch -69 ps (150 endpoints in the port gate remainder units, the shapers and the host transmit FIFO; -40 ps by the estimate) (`doc/timing.rst`) | no negative slack | `synth`, met for the drive bridge, missed for the cell switch |
-| Line clocks, worst setup slack | +568 ps or more | no negative slack | `synth` |
-| Clock crossings, worst slack against one core period (2,778 ps) on the data path | drive bridge +858 ps at 17,199 endpoints, cell switch +698 ps at 143,954 endpoints, none failing | no negative slack | `synth` |
+| Core clock, worst setup slack at the slow corner, ideal clocks, with 40 ps of clock uncertainty and loaded ports | drive bridge +237 ps (+368 ps by the estimate of the layout, synthesis aimed at 90% of the period); cell switch -37 ps (47 endpoints, all in the port gate remainder units; +78 ps by the estimate) (`doc/timing.rst`) | no negative slack | `synth`, met for the drive bridge, missed for the cell switch on ideal clocks |
+| Line clocks, worst setup slack | +757 ps or more | no negative slack | `synth` |
+| Clock crossings, worst slack against one core period (2,778 ps) on the data path | drive bridge +858 ps at 17,199 endpoints, cell switch +699 ps at 143,950 endpoints, none failing | no negative slack | `synth` |
 | Size of the cell switch, drive bridge, every module kept | 3,057,283 cells, 714,742 flops and 795 macros; 825,427 cells, 201,041 flops and 173 macros, before the lane crossings moved into RAM | | `synth` (`SYN_HIERARCHY=units`) |
-| Size of the cell switch and the drive bridge on this tree, flat | 2,659,979 cells, 601,746 of them registers, 947,064 um2; 760,040 cells, 179,773 registers, 226,632 um2 (estimate of the layout) | | `synth` |
+| Size of the cell switch and the drive bridge on this tree, flat | 2,699,674 cells, 605,151 of them registers, 951,567 um2; 763,150 cells, 180,466 registers, 227,471 um2 (estimate of the layout) | | `synth` |
 | Line and branch coverage of the RTL (each arm of if, case and ?: is a branch), over `tb_top_smoke` or `tb_bridge_regs` and eleven unit benches | cell switch 93.1% and 88.9%, drive bridge 93.7% and 89.4% (CI run of commit 51380a1) | 90% each | `coverage`, lines met, branches missed |
 | `.ci/run` | 17.0 minutes and 130 CPU-minutes on 8 cores (commit 51380a1, clean clone, empty HOME); 62.0 minutes and 123 CPU-minutes pinned to 2 cores (commit 54cdf18, clean clone) | 100 min on 2 cores, 30 min on 8, 180 CPU-minutes | `ci`, met |
 
