@@ -15,7 +15,7 @@ Features not built
 * ``make coverage`` runs in ``make ci`` over one harness run of each
   variant (``tb_top_smoke``, ``tb_bridge_regs``) and eleven unit benches,
   because under Verilator at ``-O0`` the harnesses and benches run about ten
-  times slower than in the simulator. Lines reach 93.1% (cell switch) and
+  times slower than in the simulator. Lines reach 93.2% (cell switch) and
   93.7% (drive bridge), but branches miss 90% at 88.9% and 89.4%, most of
   the misses in the store. ``tb_psfp`` is left out
   (see the policing section). The MAC merge benches, ``tb_bridge_ring`` and
