@@ -31,63 +31,12 @@ module gate_change_bench #(
   localparam longint NEAR_CYCLES = 100;  // hold checks this soon after an acceptance or step
   localparam int MAX_REPORTS = 100;
 
-  // Register offsets
-  localparam int CONTROL = 'h00;
-  localparam int ADMIN_GATES = 'h04;
-  localparam int ADMIN_LENGTH = 'h08;
-  localparam int ADMIN_BASE_NS = 'h0c;
-  localparam int ADMIN_BASE_SEC_LO = 'h10;
-  localparam int ADMIN_BASE_SEC_HI = 'h14;
-  localparam int ADMIN_CYCLE = 'h18;
-  localparam int ADMIN_EXTENSION = 'h1c;
-  localparam int HOLD_ADVANCE = 'h20;
-  localparam int CONFIG_CHANGE = 'h24;
-  localparam int STATUS = 'h28;
-  localparam int CHANGE_NS = 'h2c;
-  localparam int CHANGE_SEC_LO = 'h30;
-  localparam int CHANGE_ERROR = 'h38;
-  localparam int OPER_BASE_NS = 'h48;
+  `include "gate_regs.svh"
 
   localparam int STATUS_PENDING = 0;
   localparam int STATUS_RUNNING = 1;
 
-  logic clk;
-  logic rst_n;
-  reg_req_t reg_req;
-  reg_rsp_t reg_rsp;
-  tbl_req_t tbl_req;
-  tbl_rsp_t tbl_rsp;
-  logic init_done;
-  gate_status_t [N-1:0] status;
-  gate_runs_t [N-1:0] runs;
-  logic [N-1:0] gate_enable;
-  gate_gen_t [N-1:0] generation;
-  logic irq_change;
-  time_bcast_t bcast;
-
-  initial begin
-    clk = 1'b0;
-    forever #(PERIOD / 2) clk = !clk;
-  end
-
-  mtn_gates #(
-      .N_LINE_PORTS(N)
-  ) dut (
-      .clk_i            (clk),
-      .rst_ni           (rst_n),
-      .time_bcast_i     (bcast),
-      .reg_req_i        (reg_req),
-      .reg_rsp_o        (reg_rsp),
-      .tbl_req_i        (tbl_req),
-      .tbl_rsp_o        (tbl_rsp),
-      .init_done_o      (init_done),
-      .gate_status_o    (status),
-      .gate_runs_o      (runs),
-      .gate_enable_o    (gate_enable),
-      .gate_generation_o(generation),
-      .renew_i          ('0),
-      .irq_change_o     (irq_change)
-  );
+  `include "gate_bench_dut.svh"
 
   // TIME MASTER
   // The time unit at its reset increment. A step is applied at the first

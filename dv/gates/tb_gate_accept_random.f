@@ -1,3 +1,4 @@
++incdir+.
 +incdir+../../rtl/include
 ../../rtl/pkg/mtn_pkg.sv
 ../../rtl/common/mtn_ram_sp.sv

@@ -23,62 +23,13 @@ module tb_gate_accept_random;
   localparam int LOOKAHEAD_SPAN = 7;  // entries that a hold advance must stay within
   localparam logic [31:0] INCR_FRAC = 32'hC71C71C7;
 
-  // Register offsets
-  localparam int CONTROL = 'h00;
-  localparam int ADMIN_GATES = 'h04;
-  localparam int ADMIN_LENGTH = 'h08;
-  localparam int ADMIN_BASE_NS = 'h0c;
-  localparam int ADMIN_BASE_SEC_LO = 'h10;
-  localparam int ADMIN_BASE_SEC_HI = 'h14;
-  localparam int ADMIN_CYCLE = 'h18;
-  localparam int ADMIN_EXTENSION = 'h1c;
-  localparam int HOLD_ADVANCE = 'h20;
-  localparam int CONFIG_CHANGE = 'h24;
-  localparam int CHANGE_NS = 'h2c;
-  localparam int CHANGE_SEC_LO = 'h30;
-  localparam int CHANGE_ERROR = 'h38;
+  `include "gate_regs.svh"
 
   int rounds = 200;  // changes per port
   longint trace_from = INF;
   longint trace_to = 0;
 
-  logic clk;
-  logic rst_n;
-  reg_req_t reg_req;
-  reg_rsp_t reg_rsp;
-  tbl_req_t tbl_req;
-  tbl_rsp_t tbl_rsp;
-  logic init_done;
-  gate_status_t [N-1:0] status;
-  gate_runs_t [N-1:0] runs;
-  logic [N-1:0] gate_enable;
-  gate_gen_t [N-1:0] generation;
-  logic irq_change;
-  time_bcast_t bcast;
-
-  initial begin
-    clk = 1'b0;
-    forever #(PERIOD / 2) clk = !clk;
-  end
-
-  mtn_gates #(
-      .N_LINE_PORTS(N)
-  ) dut (
-      .clk_i            (clk),
-      .rst_ni           (rst_n),
-      .time_bcast_i     (bcast),
-      .reg_req_i        (reg_req),
-      .reg_rsp_o        (reg_rsp),
-      .tbl_req_i        (tbl_req),
-      .tbl_rsp_o        (tbl_rsp),
-      .init_done_o      (init_done),
-      .gate_status_o    (status),
-      .gate_runs_o      (runs),
-      .gate_enable_o    (gate_enable),
-      .gate_generation_o(generation),
-      .renew_i          ('0),
-      .irq_change_o     (irq_change)
-  );
+  `include "gate_bench_dut.svh"
 
   // TIME MASTER
   // The time unit at its reset increment, with no step and no rate change

@@ -31,20 +31,7 @@ module tb_gate_remain_cycles;
   localparam longint ADMIN_CLOSE_CYCLES = 363;
   localparam longint ADMIN_SHOWN = 3;
 
-  // Register offsets
-  localparam int CONTROL = 'h00;
-  localparam int ADMIN_GATES = 'h04;
-  localparam int ADMIN_LENGTH = 'h08;
-  localparam int ADMIN_BASE_NS = 'h0c;
-  localparam int ADMIN_BASE_SEC_LO = 'h10;
-  localparam int ADMIN_BASE_SEC_HI = 'h14;
-  localparam int ADMIN_CYCLE = 'h18;
-  localparam int ADMIN_EXTENSION = 'h1c;
-  localparam int HOLD_ADVANCE = 'h20;
-  localparam int CONFIG_CHANGE = 'h24;
-  localparam int CHANGE_NS = 'h2c;
-  localparam int CHANGE_SEC_LO = 'h30;
-  localparam int CHANGE_ERROR = 'h38;
+  `include "gate_regs.svh"
 
   // Kinds of check, each with a minimum count
   typedef enum int {
@@ -159,20 +146,6 @@ module tb_gate_remain_cycles;
       "capped values"
   };
 
-  logic clk;
-  logic rst_n;
-  reg_req_t reg_req;
-  reg_rsp_t reg_rsp;
-  tbl_req_t tbl_req;
-  tbl_rsp_t tbl_rsp;
-  logic init_done;
-  gate_status_t [N-1:0] status;
-  gate_runs_t [N-1:0] runs;
-  logic [N-1:0] gate_enable;
-  gate_gen_t [N-1:0] generation;
-  logic irq_change;
-  time_bcast_t bcast;
-
   int errors;
   int check_count[C_CHECKS];
   int check_failures[C_CHECKS];
@@ -182,29 +155,7 @@ module tb_gate_remain_cycles;
   int either_checks;  // checks that accept more than one value
   int max_reports = 20;  // failures printed per check
 
-  initial begin
-    clk = 1'b0;
-    forever #(PERIOD / 2) clk = !clk;
-  end
-
-  mtn_gates #(
-      .N_LINE_PORTS(N)
-  ) dut (
-      .clk_i            (clk),
-      .rst_ni           (rst_n),
-      .time_bcast_i     (bcast),
-      .reg_req_i        (reg_req),
-      .reg_rsp_o        (reg_rsp),
-      .tbl_req_i        (tbl_req),
-      .tbl_rsp_o        (tbl_rsp),
-      .init_done_o      (init_done),
-      .gate_status_o    (status),
-      .gate_runs_o      (runs),
-      .gate_enable_o    (gate_enable),
-      .gate_generation_o(generation),
-      .renew_i          ('0),
-      .irq_change_o     (irq_change)
-  );
+  `include "gate_bench_dut.svh"
 
   // TIME MASTER
   // The time unit at its reset increment. A step is applied at the first
