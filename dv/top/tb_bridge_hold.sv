@@ -124,7 +124,6 @@ module tb_bridge_hold;
       .monitor_en_i(line_rst_n)
   );
 
-
   `include "topregs_axil.svh"
   `include "topregs_checks.svh"
 
@@ -246,6 +245,8 @@ module tb_bridge_hold;
   // keeps the hold level clear until the cycle wraps
   localparam int N_ENTRIES = 3;
   localparam longint INTERVAL_NS[N_ENTRIES] = '{3_000, 500, 3_000};
+  localparam logic [1:0] OP[N_ENTRIES] = '{
+      mtn_pkg::GATE_OP_HOLD, mtn_pkg::GATE_OP_RELEASE, mtn_pkg::GATE_OP_SET};
   localparam longint CYCLE_NS = 6_500;
   localparam longint RELEASE_OFFSET_NS = 3_000;
 
@@ -269,19 +270,20 @@ module tb_bridge_hold;
         t_ns >= cycle_start(k + 1) - HOLD_ADVANCE_NS + HOLD_REACH_NS;
   endfunction
 
-  task automatic write_list(longint base_ns);
+  // A list of three entries with every class open, as the admin list
+  task automatic write_list(longint interval_ns[N_ENTRIES], logic [1:0] op[N_ENTRIES],
+                            longint cycle_ns, longint extension_ns, longint base_ns);
     for (int i = 0; i < N_ENTRIES; i++) begin
       logic [255:0] entry = '0;
-      entry[31:0] = 32'(INTERVAL_NS[i]);
+      entry[31:0] = 32'(interval_ns[i]);
       entry[39:32] = 8'hFF;
-      entry[41:40] = i == 0 ? mtn_pkg::GATE_OP_HOLD :
-                     i == 1 ? mtn_pkg::GATE_OP_RELEASE : mtn_pkg::GATE_OP_SET;
+      entry[41:40] = op[i];
       table_command(TABLE_GATE_LIST, (PORT << 9) | i, OP_WRITE, entry);
       table_wait(ST_OK, -1, $sformatf("gate list entry %0d", i));
     end
     wr(gate_reg(GATE_ADMIN_LENGTH), 32'(N_ENTRIES), "ADMIN_LIST_LENGTH");
-    wr(gate_reg(GATE_ADMIN_CYCLE), 32'(CYCLE_NS), "ADMIN_CYCLE_TIME");
-    wr(gate_reg(GATE_ADMIN_EXTENSION), 32'd0, "ADMIN_CYCLE_EXTENSION");
+    wr(gate_reg(GATE_ADMIN_CYCLE), 32'(cycle_ns), "ADMIN_CYCLE_TIME");
+    wr(gate_reg(GATE_ADMIN_EXTENSION), 32'(extension_ns), "ADMIN_CYCLE_EXTENSION");
     write_time(GATE_ADMIN_BASE_NS, base_ns);
   endtask
 
@@ -442,14 +444,13 @@ module tb_bridge_hold;
   // 1,400 to 1,600 ns before an old cycle start S1 with Tc at S1 + 4,000 ns,
   // so the cycle from S1 is extended to Tc and the old hold entry at
   // S1 + 3,000 ns never starts.
-  localparam int ACCEPT_ENTRIES = 3;
   localparam longint ACCEPT_CYCLE_NS = 3_000;
   localparam longint OLD_EXTENSION_NS = 2_000;
-  localparam longint OLD_INTERVAL_NS[ACCEPT_ENTRIES] = '{500, 500, 2_000};
-  localparam logic [1:0] OLD_OP[ACCEPT_ENTRIES] = '{
+  localparam longint OLD_INTERVAL_NS[N_ENTRIES] = '{500, 500, 2_000};
+  localparam logic [1:0] OLD_OP[N_ENTRIES] = '{
       mtn_pkg::GATE_OP_HOLD, mtn_pkg::GATE_OP_RELEASE, mtn_pkg::GATE_OP_SET};
-  localparam longint NEW_INTERVAL_NS[ACCEPT_ENTRIES] = '{1_000, 500, 1_500};
-  localparam logic [1:0] NEW_OP[ACCEPT_ENTRIES] = '{
+  localparam longint NEW_INTERVAL_NS[N_ENTRIES] = '{1_000, 500, 1_500};
+  localparam logic [1:0] NEW_OP[N_ENTRIES] = '{
       mtn_pkg::GATE_OP_RELEASE, mtn_pkg::GATE_OP_HOLD, mtn_pkg::GATE_OP_SET};
   localparam longint NEW_BASE_AFTER_S1_NS = 4_000;
   localparam longint NEW_HOLD_OFFSET_NS = 1_000;
@@ -458,23 +459,6 @@ module tb_bridge_hold;
   localparam longint REQUEST_LEAD_HI_NS = 1_600;
   localparam longint WRITE_TAKEN_NS = 3;  // from the call of wr to its ready
   localparam longint LIST_SETUP_NS = 4_000;  // least time from the choice of S1 to S1
-
-  task automatic write_gate_list(longint interval_ns[ACCEPT_ENTRIES],
-                                 logic [1:0] op[ACCEPT_ENTRIES], longint extension_ns,
-                                 longint base_ns);
-    for (int i = 0; i < ACCEPT_ENTRIES; i++) begin
-      logic [255:0] entry = '0;
-      entry[31:0] = 32'(interval_ns[i]);
-      entry[39:32] = 8'hFF;
-      entry[41:40] = op[i];
-      table_command(TABLE_GATE_LIST, (PORT << 9) | i, OP_WRITE, entry);
-      table_wait(ST_OK, -1, $sformatf("gate list entry %0d", i));
-    end
-    wr(gate_reg(GATE_ADMIN_LENGTH), 32'(ACCEPT_ENTRIES), "ADMIN_LIST_LENGTH");
-    wr(gate_reg(GATE_ADMIN_CYCLE), 32'(ACCEPT_CYCLE_NS), "ADMIN_CYCLE_TIME");
-    wr(gate_reg(GATE_ADMIN_EXTENSION), 32'(extension_ns), "ADMIN_CYCLE_EXTENSION");
-    write_time(GATE_ADMIN_BASE_NS, base_ns);
-  endtask
 
   task automatic expect_gate_status(longint advance_ns, logic [1:0] flags, int entry,
                                     string when);
@@ -513,7 +497,7 @@ module tb_bridge_hold;
     wr(gate_reg(GATE_CONTROL), 32'd0, "GATE_CONTROL");
     wr(gate_reg(GATE_HOLD_ADVANCE), 32'(advance_ns), "HOLD_ADVANCE");
     wr(gate_reg(GATE_CONTROL), 32'd1, "GATE_CONTROL");
-    write_gate_list(OLD_INTERVAL_NS, OLD_OP, OLD_EXTENSION_NS, 0);
+    write_list(OLD_INTERVAL_NS, OLD_OP, ACCEPT_CYCLE_NS, OLD_EXTENSION_NS, 0);
     wr(gate_reg(GATE_CONFIG_CHANGE), 32'd1, "CONFIG_CHANGE");
     repeat (ACCEPT_CYCLES + 10) @(posedge clk);
     read_time(GATE_CHANGE_TIME_NS, origin);
@@ -530,7 +514,7 @@ module tb_bridge_hold;
     // New list, based 4,000 ns after the chosen old cycle start
     s1 = origin + ((now_ns() + LIST_SETUP_NS - origin) / ACCEPT_CYCLE_NS + 1) * ACCEPT_CYCLE_NS;
     tc = s1 + NEW_BASE_AFTER_S1_NS;
-    write_gate_list(NEW_INTERVAL_NS, NEW_OP, 0, tc);
+    write_list(NEW_INTERVAL_NS, NEW_OP, ACCEPT_CYCLE_NS, 0, tc);
     if (now_ns() > s1 - 2_100)
       fail($sformatf("advance %0d ns: the new list was written only %0d ns before S1", advance_ns,
                      s1 - now_ns()));
@@ -658,7 +642,7 @@ module tb_bridge_hold;
       // The list runs from its first Tc, one hold a cycle
       wr(gate_reg(GATE_HOLD_ADVANCE), 32'(HOLD_ADVANCE_NS), "HOLD_ADVANCE");
       wr(gate_reg(GATE_CONTROL), 32'd1, "GATE_CONTROL");
-      write_list(0);
+      write_list(INTERVAL_NS, OP, CYCLE_NS, 0, 0);
       wr(gate_reg(GATE_CONFIG_CHANGE), 32'd1, "CONFIG_CHANGE");
       repeat (ACCEPT_CYCLES + 10) @(posedge clk);
       read_time(GATE_CHANGE_TIME_NS, origin_ns);
@@ -675,7 +659,7 @@ module tb_bridge_hold;
       // The same list on the running origin, base_ahead cycles on
       request_cycle = cycle_of(now_ns());
       base_ns = cycle_start(request_cycle + base_ahead);
-      write_list(base_ns);
+      write_list(INTERVAL_NS, OP, CYCLE_NS, 0, base_ns);
       wr(gate_reg(GATE_CONFIG_CHANGE), 32'd1, "CONFIG_CHANGE");
       repeat (ACCEPT_CYCLES + 10) @(posedge clk);
       rd(gate_reg(GATE_STATUS), status, "GATE_STATUS");
