@@ -198,8 +198,8 @@ them.
 | Clock crossings, worst slack against one core period (2,778 ps) on the data path | drive bridge +858 ps at 17,199 endpoints, cell switch +699 ps at 143,950 endpoints, none failing | no negative slack | `synth` |
 | Size of the cell switch, drive bridge, every module kept | 3,057,283 cells, 714,742 flops and 795 macros; 825,427 cells, 201,041 flops and 173 macros, before the lane crossings moved into RAM | | `synth` (`SYN_HIERARCHY=units`) |
 | Size of the cell switch and the drive bridge on this tree, flat | 2,699,674 cells, 605,151 of them registers, 951,567 um2; 763,150 cells, 180,466 registers, 227,471 um2 (estimate of the layout) | | `synth` |
-| Line and branch coverage of the RTL (each arm of if, case and ?: is a branch), over `tb_top_smoke` or `tb_bridge_regs` and eleven unit benches | cell switch 93.2% and 88.9%, drive bridge 93.7% and 89.4% (CI run of commit 0a1ea3d) | 90% each | `coverage`, lines met, branches missed |
-| `.ci/run` | 17.8 minutes and 136 CPU-minutes on 8 cores (commit 0a1ea3d, clean clone, empty HOME); 70.0 minutes and 140 CPU-minutes pinned to 2 cores while synthesis ran on other cores (commit 1f2a9b9, which has the same tests, clean clone, empty HOME) | 100 min on 2 cores, 30 min on 8, 180 CPU-minutes | `ci`, met |
+| Line and branch coverage of the RTL (each arm of if, case and ?: is a branch), over `tb_top_smoke` or `tb_bridge_regs` and eleven unit benches | cell switch 93.2% and 88.9%, drive bridge 93.7% and 89.4% (CI run of commit ecac9dc) | 90% each | `coverage`, lines met, branches missed |
+| `.ci/run` | 18.2 minutes and 139 CPU-minutes on 8 cores (commit ecac9dc, clean clone, empty HOME); 70.0 minutes and 140 CPU-minutes pinned to 2 cores while synthesis ran on other cores (commit 1f2a9b9, which has the same tests, clean clone, empty HOME) | 100 min on 2 cores, 30 min on 8, 180 CPU-minutes | `ci`, met |
 
 The `tb_perf_linerate_*` runs have gates, preemption and replication off,
 and the `tb_perf_tsn_*` runs have them on. Of the 76 mutants of
